@@ -8,7 +8,7 @@ RTL_full := rtl/snk_rtl.f
 RTL_reduced := rtl/snk_reduced.f
 SIM_FILES := rtl/snk_chk.f
 
-.PHONY: all lint test test-model elab formal clean
+.PHONY: all lint test test-model accuracy elab formal clean
 
 all: lint test elab
 
@@ -34,6 +34,18 @@ test-model:
 	  $(MODEL_SOURCES) dv/model/snk_model_main.c -lm
 	$(BUILD)/model/snk_model_check check
 	SNK_MODEL_BIN=$(abspath $(BUILD))/model/snk_model_check $(PYTHON) -m pytest -q dv/model
+
+# The accuracy layer on the engine against NumPy, outside make test (one to two hours)
+ACCURACY_BUILD := build/accuracy
+ACCURACY_TIMEOUT ?= 14400
+
+accuracy:
+	mkdir -p $(ACCURACY_BUILD)
+	rm -f $(ACCURACY_BUILD)/layer.txt
+	$(PYTHON) dv/run_tests.py --list dv/tests_accuracy.txt --known /dev/null --build $(ACCURACY_BUILD) \
+	  --jobs 1 --timeout $(ACCURACY_TIMEOUT)
+	grep -h "test_accuracy" $(ACCURACY_BUILD)/top-accuracy/run.log
+	$(PYTHON) dv/model/accuracy.py $(ACCURACY_BUILD)/layer.txt
 
 # Synthesis lint of the whole design
 elab: $(foreach build,$(TOPS),elab-$(build))

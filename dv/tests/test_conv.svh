@@ -70,11 +70,22 @@
     real mean_error;
     real max_error;
     string dump_path;
+    longint unsigned running;
+    longint unsigned beats;
     watchdog.set_budget(60_000_000, "accuracy");
     require_log_n(14);
     mem.set_full_bandwidth(100);
+    host.write_reg("CTRL", constant_field("CTRL.PERF_CLEAR"));
     run_conv("test_accuracy", 14, 11, 4, 4, 16, 16, 16, 32, 1, 3, 2, 0, 55_000_000, job, record);
     if (record.status != 0) return;
+
+    // Whole-layer counters
+    read_perf("PERF_CYCLES", running);
+    read_perf("PERF_RD_BEATS", beats);
+    if (running == 0) fail("test_accuracy", "PERF_CYCLES is zero after the layer");
+    else
+      note("test_accuracy", $sformatf("counters: %0d cycles, read data on %0.1f%% of them", running,
+                                      100.0 * real'(beats) / real'(running)));
     void'(snk_tb_model_collect(job.handle, 0, output_addr(job, 0)));
     mean_error = snk_model_decode_error(job.handle, 0, 0);
     max_error = snk_model_decode_error(job.handle, 0, 1);
