@@ -5,6 +5,7 @@ module tb;
 
   parameter int unsigned LANES = 8;
   parameter int unsigned MAX_LOG_N = 13;
+  parameter int unsigned BANK_ROWS = 512;
 
   localparam int unsigned RowW = LANES * CoeffW;
   localparam int unsigned CycleLimit = 17000;
@@ -53,7 +54,8 @@ module tb;
   );
 
   tb_ntt_spad #(
-      .LANES(LANES)
+      .LANES        (LANES),
+      .BANK_ROW_BITS($clog2(BANK_ROWS))
   ) spad (
       .clk  (clk),
       .rst_n(rst_n),
