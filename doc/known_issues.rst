@@ -155,3 +155,8 @@ Weaknesses
   reduced build's layout only.
 * Mutant M07's equivalence proof holds for the three parameter sets proved.
   A larger scratchpad would need the proof again.
+* The scratchpad row address is 16 bits wide, so BANKS × BANK_ROWS can be at
+  most 65,536, and elaboration stops with an error above that. Below 32 lanes
+  the scratchpad therefore cannot hold the full build's 2^21 words, and the
+  16-lane rows (top-l16-rotsum, top-l16-conv) run with half of them. The
+  documents do not state this limit.
