@@ -141,6 +141,9 @@ Scratchpad
 ----------
 
 A global row address splits into a bank (high bits) and a row within the bank.
+The address is 16 bits wide (``SpadRowW``), so BANKS x BANK_ROWS can be at
+most 65,536 rows, and elaboration stops with an error above that. Below 32
+lanes the scratchpad therefore holds fewer than the full build's 2^21 words.
 A limb occupies N/LANES consecutive rows from a slot base placed by
 power-of-two arithmetic. At 64 lanes a 2^14 limb is half a bank and a 2^16
 limb spans two banks.
