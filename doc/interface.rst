@@ -403,8 +403,8 @@ The sequencer checks the context header when it loads it and fails the job
 with DESC if log N is below 12 or above MAX_LOG_N, L + 1 is above MAX_LIMBS,
 k is 0 or above 32, L + 1 + k is above 64, dnum is 0 or above 4, or alpha is
 not ⌈(L+1)/dnum⌉. It fails the job with DESC as well if the layer does not fit
-the slot count N/2 of the context. LEVEL and CAPACITY also come from the
-sequencer. In each of these cases no output is written.
+the slot count N/2 of the context. LEVEL and CAPACITY (see Capacity) also
+come from the sequencer. In each of these cases no output is written.
 
 Key directory
 ~~~~~~~~~~~~~
@@ -577,7 +577,183 @@ The workspace is a scratch area of device memory named by ws_addr and
 ws_size. The engine may write and read anywhere in it during a job, for
 example to spill special-limb accumulators that do not fit the scratchpad.
 Its content is undefined after the job. A job that needs more workspace than
-it has fails with CAPACITY. A ws_size of 0 is legal.
+it has fails with CAPACITY, by the rule of the next section. A ws_size of 0
+is legal.
+
+Capacity
+--------
+
+The sequencer runs a job as one or more calls, each a hoisted rotation sum.
+Before a call emits any work, it places the call's buffers in the
+scratchpad in whole limb slots. If they do not fit, it tries again with some
+of them kept in the workspace, and the job ends with CAPACITY when the last
+try does not fit or the workspace is too small. The outcome depends only on
+the descriptor, the context header and the build parameters, as below,
+where ⌈x⌉ rounds up.
+
+Slots
+~~~~~
+
+A limb takes ``N/LANES`` rows, which is one slot. The scratchpad has
+``S = BANKS*BANK_ROWS / (N/LANES)`` slots, and a bank holds
+``b = BANK_ROWS / (N/LANES)`` of them, or b = 1 when a slot is larger than a
+bank. To round a slot count up to a bank is to round it up to a multiple of
+b.
+
+============ ======= ============== ========== ========= =============
+Build        LANES   BANKS x ROWS   N          S         b
+============ ======= ============== ========== ========= =============
+full         64      64 x 512       2^12       512       8
+full         64      64 x 512       2^14       128       2
+full         64      64 x 512       2^16       32        1
+reduced      8       8 x 4096       2^12       64        8
+============ ======= ============== ========== ========= =============
+
+Call parameters
+~~~~~~~~~~~~~~~
+
+A call has a level ℓ, R rotations and O outputs. The context gives k, dnum
+and alpha. From these:
+
+* ``n = ℓ + 1`` Q limbs and ``D = ⌈n/alpha⌉`` digits;
+* A is true when ``O > R`` (the weights are applied after ModDown), and
+  ``I = min(O, R)``;
+* U is true for a unit-weight call, and Z for a call that rescales;
+* the call is keyed when at least one of its rotations has a Galois element
+  other than 1, that is, a rotation that is not a multiple of N/2;
+* the key ring needs ``F = 2*D`` entries, plus O when neither A nor U holds;
+* T is 1 when each of the dnum + 2 word counts of the conversion directory
+  at level ℓ is at most N/8, and 6 otherwise. For a context laid out as in
+  Context, the count of a table with s sources and t targets is
+  ``s + t*(s+1)`` rounded up to a multiple of 128, an entry that does not
+  apply counts 0, and ModUp digit d at level ℓ has
+  ``s = min((d+1)*alpha, n) - d*alpha`` sources.
+
+Pools
+~~~~~
+
+============================= ============== ====================
+Pool                          Resident       Spilled
+============================= ============== ====================
+Temporaries                   2              2
+Outputs before the rescale    2*O*n if Z     same, or 1 once the
+                                             outputs spill
+c0 and c1, each               n              n
+Conversion tables             T              T
+Key ring                      2*F            2*F
+Weight products               4 unless A     4 unless A or U
+                              or U
+Q-limb accumulators           4*I            2*I
+Store staging                 2              2
+ModDown results               2*I if A       2*I if A
+c1 in coefficient form        n              alpha
+Digits                        2*D            2*D
+Special accumulators          2*I*k          max(2*I, k)
+Transform outputs             2              2
+Rescale staging               1 if Z         1 if Z
+NTT scratch                   1              1
+============================= ============== ====================
+
+A resident placement adds up, in order: temporaries, c0, c1, tables, key
+ring, weight products, Q-limb accumulators, outputs, store staging and
+ModDown results. It rounds up to a bank, adds c1 in coefficient form, digits,
+special accumulators, transform outputs and rescale staging, rounds up to a
+bank again and adds the NTT scratch.
+
+A spilled placement adds up temporaries and outputs, and calls the result
+minus one the last source slot. It adds c0, c1, tables, key ring, weight
+products, Q-limb accumulators, store staging, ModDown results, c1 in
+coefficient form and special accumulators. If that sum lies in the same bank
+as the last source slot (the same quotient when divided by b), it rounds up
+to a bank. It then adds the NTT scratch, rounds up to a bank, and adds
+digits, transform outputs and rescale staging.
+
+A placement fits when its total is at most S.
+
+Order of the tries
+~~~~~~~~~~~~~~~~~~
+
+1. If ``F > 12``, the call ends with CAPACITY (the weights and keys of one
+   ring set do not fit).
+2. The resident placement is tried. If it fits, the call runs with no
+   workspace.
+3. Otherwise, if the call is not keyed, it ends with CAPACITY.
+4. The spilled placement is tried. If it does not fit and Z holds, it is
+   tried again with the outputs spilled. If the last one tried does not fit,
+   the call ends with CAPACITY.
+5. The spilled limbs are ``n + 2*I*k``, plus ``2*O*n`` when the outputs
+   spilled. The call ends with CAPACITY when these limbs, at N*9/2 bytes a
+   limb, take more than the workspace left to the call. Otherwise it runs.
+
+These checks come after every other check of the call's setup (the context,
+the input header, the key directory, the key headers and the weight header),
+so a DESC, LEVEL, KEYDIR or AXI_RD found there ends the call first.
+
+Rotation sum jobs
+~~~~~~~~~~~~~~~~~
+
+A ROTSUM job is one call at the level of the input, with the R and O of the
+descriptor, U false and Z the RESCALE flag. The whole workspace (ws_size) is
+left to it.
+
+Convolution jobs
+~~~~~~~~~~~~~~~~
+
+A CONV job first checks its geometry (see the arithmetic specification,
+section "Convolution layer", for G, m and the copies p and p_o). With the
+input at level ℓ, the layer's own workspace is ``(G + 4) * E`` bytes, where
+``E = 64 + 2*(ℓ+1)*N*9/2`` is the size of a ciphertext at level ℓ. The job
+ends with CAPACITY before its first call if G or m is above 64, and
+otherwise if ``(G + 4) * E`` is above ws_size. These come after the DESC and
+LEVEL checks of the context, the input header and the geometry.
+
+The calls then run in this order, and the first that fails ends the job.
+Each call leaves ``ws_size - (G + 4) * E`` bytes of workspace to its spilled
+limbs.
+
+======================== ========= ======= ======= ====== ======= ====================
+Call                     Level     R       O       U      Z       Keyed
+======================== ========= ======= ======= ====== ======= ====================
+Kernel                   ℓ         f²      G       no     no      when a kernel
+                                                                  rotation is not 0
+For each group: channel  ℓ         2       1       yes    last    yes
+sums, 2·log2(gap) +                                       one
+log2(t_i) of them
+For each group with no   ℓ         1       1       yes    yes     no
+channel sum: rescale
+For each group:          ℓ - 1     m       1       no     no      when a placement
+placement                                                         rotation is not 0
+Replication, log2(p_o)   ℓ - 1     2       1       yes    last    yes
+calls                                                     one
+With no replication:     ℓ - 1     1       1       yes    yes     no
+final rescale
+======================== ========= ======= ======= ====== ======= ====================
+
+A depthwise layer has no channel sum, so every group takes the rescale call.
+The add of a placement into z takes no placement of its own and never ends
+with CAPACITY.
+
+Examples
+~~~~~~~~
+
+A ROTSUM at N = 2^12 with ℓ = 31 (n = 32), k = 12, dnum = 3 (alpha = 11),
+R = 3, O = 2 and RESCALE has D = 3, I = 2, F = 8 and T = 1 (its largest
+table count is 512 = N/8). The resident placement is
+2 + 32 + 32 + 1 + 16 + 4 + 8 + 128 + 2 + 0 = 225, rounded up to 232, then
++ 32 + 6 + 48 + 2 + 1 = 321, rounded up to 328, then + 1 = 329 slots.
+
+* On the full build S = 512 and b = 8, so the call runs resident and needs no
+  workspace.
+* On the reduced build S = 64 and b = 8. The spilled placement takes 257
+  slots and the one with the outputs spilled 2 + 1 + 32 + 32 + 1 + 16 + 4 +
+  4 + 2 + 0 + 11 + 12 = 117 (bank 14, not that of slot 2), then + 1 = 118,
+  rounded up to 120, then + 6 + 2 + 1 = 129 slots. That does not fit, so the
+  job ends with CAPACITY whatever its ws_size.
+
+On the reduced build a ROTSUM at N = 2^12 with ℓ = 4, k = 3, dnum = 2
+(alpha = 3), R = 4, O = 2 and no rescale takes 65 slots resident and 54
+spilled, so it runs spilled and needs ``5 + 2*2*3 = 17`` limbs, 313,344
+bytes, of workspace. With a smaller ws_size it ends with CAPACITY.
 
 Errors
 ------
@@ -585,20 +761,20 @@ Errors
 A job ends with one of the following codes, which appear in its completion
 record and, for every code but 0, in STATUS.ERROR once posted.
 
-===== ========== ================================================ ========================================
+===== ========== ================================================ ====================================================
 Code  Name       Cause                                            Outcome
-===== ========== ================================================ ========================================
+===== ========== ================================================ ====================================================
 0     NONE       success                                          output written
 1     DESC       descriptor or context field out of range         job not started (no output written)
 2     ALIGN      address or size not a multiple of 64             job not started
-3     CAPACITY   the plan cannot fit, even with the workspace     job not started
+3     CAPACITY   the plan cannot fit, even with the workspace     job not started, or stopped before a call
 4     LEVEL      the layer needs more levels than the input has   job not started, or stopped at the rescale
 5     KEYDIR     a key directory or key header mismatch           job stopped
 6     AXI_RD     SLVERR or DECERR on a read                       job stopped after draining
 7     AXI_WR     SLVERR or DECERR on a write                      job stopped after draining
 8     ABORT      CTRL.ABORT written                               running job stopped
 9     CANCELLED  a job in the queue behind an error or abort      job not started
-===== ========== ================================================ ========================================
+===== ========== ================================================ ====================================================
 
 A stopped job leaves its output undefined. The engine reaches a stopped
 state only after every transaction it issued has completed, so no response
