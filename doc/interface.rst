@@ -323,6 +323,9 @@ Descriptors
 A descriptor is 64 bytes. The first eight bytes and the address block from
 byte 24 are common to both opcodes. Addresses are 40-bit values packed into
 five bytes each, least significant byte first.
+The RTL package and the register header name each field of the descriptor
+and of the memory headers after the tables of this document, for example
+``DescCtIn`` (bit position) and ``SNK_DESC_CT_IN`` (byte offset) for ct_in.
 
 ========= ========== ====== ===============================================
 Offset    Field      Size   Meaning

@@ -69,16 +69,6 @@ module snk_cmd
   localparam int unsigned RecCycles = 128;
   localparam int unsigned RecIndex = 160;
 
-  // Output header fields, bit offsets into the beat
-  localparam int unsigned HdrLogN = 0;
-  localparam int unsigned HdrLevel = 8;
-  localparam int unsigned HdrScale = 64;
-
-  // Descriptor fields that place the output headers
-  localparam int unsigned DescOpcode = 0;
-  localparam int unsigned DescOutputs = 80;
-  localparam int unsigned DescOutStride = 96;
-  localparam int unsigned DescCtOut = 344;
   localparam int unsigned HeaderCountW = 7;
 
   typedef enum logic [2:0] {
@@ -491,9 +481,9 @@ module snk_cmd
 
   always_comb begin
     header = '0;
-    header[HdrLogN+:LogNW] = job_log_n;
-    header[HdrLevel+:8] = job_level;
-    header[HdrScale+:48] = job_scale;
+    header[CtLogN+:LogNW] = job_log_n;
+    header[CtLevel+:8] = job_level;
+    header[CtScale+:48] = job_scale;
   end
 
   // Completion record

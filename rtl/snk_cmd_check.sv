@@ -32,26 +32,6 @@ module snk_cmd_check
   localparam logic [7:0] ConvFlags = 8'h03;
   localparam logic [7:0] RotsumFlags = 8'h05;
 
-  // Field positions, bit offsets into the beat
-  localparam int unsigned PosOpcode = 0;
-  localparam int unsigned PosFlags = 8;
-  localparam int unsigned PosReserved0 = 16;
-  localparam int unsigned PosHeight = 64;
-  localparam int unsigned PosWidth = 80;
-  localparam int unsigned PosChannelsIn = 96;
-  localparam int unsigned PosChannelsOut = 112;
-  localparam int unsigned PosGap = 128;
-  localparam int unsigned PosKernel = 144;
-  localparam int unsigned PosStride = 152;
-  localparam int unsigned PosRotations = 64;
-  localparam int unsigned PosOutputs = 80;
-  localparam int unsigned PosOutStride = 96;
-  localparam int unsigned PosWeightStride = 128;
-  localparam int unsigned PosReserved1 = 160;
-  localparam int unsigned PosWsSize = 192;
-  localparam int unsigned PosAddr = 224;
-  localparam int unsigned PosMask = 464;
-  localparam int unsigned PosReserved2 = 504;
   localparam int unsigned AddrBits = 40;
 
   function automatic logic [LogW-1:0] log2_onehot(input logic [15:0] value);
@@ -80,19 +60,19 @@ module snk_cmd_check
   logic [ 5:0] out_stride;
   logic [ 5:0] weight_stride;
 
-  assign opcode = in_desc[PosOpcode+:8];
-  assign flags = in_desc[PosFlags+:8];
-  assign height = in_desc[PosHeight+:16];
-  assign width = in_desc[PosWidth+:16];
-  assign channels_in = in_desc[PosChannelsIn+:16];
-  assign channels_out = in_desc[PosChannelsOut+:16];
-  assign gap = in_desc[PosGap+:16];
-  assign kernel = in_desc[PosKernel+:8];
-  assign stride = in_desc[PosStride+:8];
-  assign rotations = in_desc[PosRotations+:16];
-  assign outputs = in_desc[PosOutputs+:16];
-  assign out_stride = in_desc[PosOutStride+:6];
-  assign weight_stride = in_desc[PosWeightStride+:6];
+  assign opcode = in_desc[DescOpcode+:8];
+  assign flags = in_desc[DescFlags+:8];
+  assign height = in_desc[DescHeight+:16];
+  assign width = in_desc[DescWidth+:16];
+  assign channels_in = in_desc[DescChannelsIn+:16];
+  assign channels_out = in_desc[DescChannelsOut+:16];
+  assign gap = in_desc[DescGap+:16];
+  assign kernel = in_desc[DescKernel+:8];
+  assign stride = in_desc[DescStride+:8];
+  assign rotations = in_desc[DescRotations+:16];
+  assign outputs = in_desc[DescOutputs+:16];
+  assign out_stride = in_desc[DescOutStride+:6];
+  assign weight_stride = in_desc[DescWStride+:6];
 
   // Stage one facts
   typedef struct packed {
@@ -125,7 +105,7 @@ module snk_cmd_check
 
   always_comb begin
     for (int unsigned index = 0; index < NumAddrs; index++) begin
-      addr_low_bits[index] = |in_desc[PosAddr+index*AddrBits+:6];
+      addr_low_bits[index] = |in_desc[DescCtx+index*AddrBits+:6];
     end
   end
 
@@ -134,9 +114,9 @@ module snk_cmd_check
     facts_d.is_rotsum = opcode == DescOpRotSum;
     facts_d.conv_flags_bad = (flags & ~ConvFlags) != '0;
     facts_d.rotsum_flags_bad = (flags & ~RotsumFlags) != '0;
-    facts_d.reserved_bad = (in_desc[PosReserved0+:16] != '0) ||
-        (in_desc[PosReserved1+:32] != '0) || (in_desc[PosReserved2+:8] != '0);
-    facts_d.mask_set = in_desc[PosMask+:AddrBits] != '0;
+    facts_d.reserved_bad = (in_desc[DescReserved0+:16] != '0) ||
+        (in_desc[DescReserved1+:32] != '0) || (in_desc[DescReserved2+:8] != '0);
+    facts_d.mask_set = in_desc[DescMask+:AddrBits] != '0;
     facts_d.dims_pow2 = $onehot(height) && $onehot(width) && $onehot(channels_in) &&
         $onehot(channels_out) && $onehot(gap);
     facts_d.log_height = log2_onehot(height);
@@ -152,7 +132,7 @@ module snk_cmd_check
     facts_d.channels_equal = channels_in == channels_out;
     facts_d.rotations_ok = (rotations != '0) && (rotations <= MaxRotations);
     facts_d.outputs_ok = (outputs != '0) && (outputs <= MaxOutputs);
-    facts_d.addr_unaligned = (|addr_low_bits) || (|in_desc[PosWsSize+:6]);
+    facts_d.addr_unaligned = (|addr_low_bits) || (|in_desc[DescWsSize+:6]);
     facts_d.strides_unaligned = (|out_stride) || (|weight_stride);
   end
 

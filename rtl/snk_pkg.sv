@@ -155,6 +155,75 @@ package snk_pkg;
   localparam logic [7:0] DescOpConv = 8'h01;
   localparam logic [7:0] DescOpRotSum = 8'h02;
 
+  // Descriptor fields, bit positions from the byte offsets of the interface document
+  localparam int unsigned DescOpcode = 8 * 0;
+  localparam int unsigned DescFlags = 8 * 1;
+  localparam int unsigned DescReserved0 = 8 * 2;
+  localparam int unsigned DescTag = 8 * 4;
+  localparam int unsigned DescWsSize = 8 * 24;
+  localparam int unsigned DescCtx = 8 * 28;
+  localparam int unsigned DescKeydir = 8 * 33;
+  localparam int unsigned DescCtIn = 8 * 38;
+  localparam int unsigned DescCtOut = 8 * 43;
+  localparam int unsigned DescWeight = 8 * 48;
+  localparam int unsigned DescWsAddr = 8 * 53;
+  localparam int unsigned DescMask = 8 * 58;
+  localparam int unsigned DescReserved2 = 8 * 63;
+
+  // Flag bits
+  localparam int unsigned DescFlagIrq = DescFlags + 0;
+  localparam int unsigned DescFlagDepthwise = DescFlags + 1;
+  localparam int unsigned DescFlagRescale = DescFlags + 2;
+
+  // CONV geometry
+  localparam int unsigned DescHeight = 8 * 8;
+  localparam int unsigned DescWidth = 8 * 10;
+  localparam int unsigned DescChannelsIn = 8 * 12;
+  localparam int unsigned DescChannelsOut = 8 * 14;
+  localparam int unsigned DescGap = 8 * 16;
+  localparam int unsigned DescKernel = 8 * 18;
+  localparam int unsigned DescStride = 8 * 19;
+  localparam int unsigned DescReserved1 = 8 * 20;
+
+  // ROTSUM geometry
+  localparam int unsigned DescRotations = 8 * 8;
+  localparam int unsigned DescOutputs = 8 * 10;
+  localparam int unsigned DescOutStride = 8 * 12;
+  localparam int unsigned DescWStride = 8 * 16;
+
+  // Header fields of memory objects, bit positions within the header beat
+  localparam int unsigned CtLogN = 8 * 0;
+  localparam int unsigned CtLevel = 8 * 1;
+  localparam int unsigned CtScale = 8 * 8;
+  localparam int unsigned PtLogN = 8 * 0;
+  localparam int unsigned PtQLimbs = 8 * 1;
+  localparam int unsigned PtPLimbs = 8 * 2;
+  localparam int unsigned PtScale = 8 * 8;
+  localparam int unsigned KeyGalois = 8 * 0;
+  localparam int unsigned CtxLogN = 8 * 0;
+  localparam int unsigned CtxTop = 8 * 1;
+  localparam int unsigned CtxSpecial = 8 * 2;
+  localparam int unsigned CtxDnum = 8 * 3;
+  localparam int unsigned CtxAlpha = 8 * 4;
+
+  // Context entries: a prime a beat, four level constants, and the conversion directory
+  localparam int unsigned PrimeQ = 8 * 0;
+  localparam int unsigned PrimeMu = 8 * 8;
+  localparam int unsigned PrimePsi = 8 * 16;
+  localparam int unsigned PrimePsiInv = 8 * 24;
+  localparam int unsigned PrimeNInv = 8 * 32;
+  localparam int unsigned PrimeLog2Q = 8 * 40;
+  localparam int unsigned LevelEntryW = 8 * 32;
+  localparam int unsigned LevelWordW = 8 * 8;
+  localparam int unsigned ConvEntryW = 8 * 16;
+  localparam int unsigned ConvAddr = 8 * 0;
+  localparam int unsigned ConvWords = 8 * 8;
+
+  // Key directory entry
+  localparam int unsigned KeydirEntryW = 8 * 16;
+  localparam int unsigned KeydirGalois = 8 * 0;
+  localparam int unsigned KeydirKey = 8 * 8;
+
   // Events counted by the command unit's performance counters
   typedef struct packed {
     logic                rd_beat;

@@ -58,7 +58,7 @@ module snk_seq_expand
   logic      [LogScaleW-1:0] kernel_log_scale;
   logic      [LogScaleW-1:0] mask_log_scale;
 
-  assign layer = (desc[7:0] == DescOpConv);
+  assign layer = (desc[DescOpcode+:8] == DescOpConv);
 
   // Setup
   logic                       const_we;
@@ -205,8 +205,8 @@ module snk_seq_expand
       if (plan_start) begin
         packed_tables <= tables_fit;
         spill_limbs <= 16'(cfg.num_q) + ((16'(cfg.inner_outputs) * 16'(cfg.num_special)) << 1);
-        ws_room <= AxiAddrW'(desc[223:192]) - ws_base;
-        spill_addr <= desc[424+:AxiAddrW] + ws_base;
+        ws_room <= AxiAddrW'(desc[DescWsSize+:32]) - ws_base;
+        spill_addr <= desc[DescWsAddr+:AxiAddrW] + ws_base;
         out_limbs <= (16'(cfg.outputs) * 16'(cfg.num_q)) << 1;
       end
       out_spill_addr <= spill_limb_addr(spill_addr, cfg.log_n, SlotW'(spill_limbs));

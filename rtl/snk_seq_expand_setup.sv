@@ -108,18 +108,18 @@ module snk_seq_expand_setup
 
   logic                layer;
 
-  assign opcode = desc[7:0];
+  assign opcode = desc[DescOpcode+:8];
   assign layer = (opcode == DescOpConv);
-  assign rescale_flag = desc[10];
-  assign desc_rotations = desc[79:64];
-  assign desc_outputs = desc[95:80];
-  assign out_stride = desc[127:96];
-  assign weight_stride = desc[159:128];
-  assign ctx_addr = desc[224+:AxiAddrW];
-  assign keydir_addr = desc[264+:AxiAddrW];
-  assign ct_in_addr = desc[304+:AxiAddrW];
-  assign ct_out_addr = desc[344+:AxiAddrW];
-  assign weight_addr = desc[384+:AxiAddrW];
+  assign rescale_flag = desc[DescFlagRescale];
+  assign desc_rotations = desc[DescRotations+:16];
+  assign desc_outputs = desc[DescOutputs+:16];
+  assign out_stride = desc[DescOutStride+:32];
+  assign weight_stride = desc[DescWStride+:32];
+  assign ctx_addr = desc[DescCtx+:AxiAddrW];
+  assign keydir_addr = desc[DescKeydir+:AxiAddrW];
+  assign ct_in_addr = desc[DescCtIn+:AxiAddrW];
+  assign ct_out_addr = desc[DescCtOut+:AxiAddrW];
+  assign weight_addr = desc[DescWeight+:AxiAddrW];
 
   su_state_e                state;
   logic      [  CountW-1:0] count;
@@ -202,30 +202,30 @@ module snk_seq_expand_setup
   // Prime table fill
   assign prime_we = (state == SuPrimeRsp) && rsp_fire;
   assign prime_idx = PrimeIdxW'(count);
-  assign prime_data.q = rd.rsp_data[0+:CoeffW];
-  assign prime_data.mu = rd.rsp_data[64+:MuW];
-  assign prime_data.psi = rd.rsp_data[128+:CoeffW];
-  assign prime_data.psi_inv = rd.rsp_data[192+:CoeffW];
-  assign prime_data.n_inv = rd.rsp_data[256+:CoeffW];
+  assign prime_data.q = rd.rsp_data[PrimeQ+:CoeffW];
+  assign prime_data.mu = rd.rsp_data[PrimeMu+:MuW];
+  assign prime_data.psi = rd.rsp_data[PrimePsi+:CoeffW];
+  assign prime_data.psi_inv = rd.rsp_data[PrimePsiInv+:CoeffW];
+  assign prime_data.n_inv = rd.rsp_data[PrimeNInv+:CoeffW];
 
   // Level constants, two primes a beat
   assign const_we = (state == SuConstRsp) && entry_valid && (const_entry < num_primes) &&
       !(count == '0 && sub[0] < phase[0]);
   assign const_idx = PrimeIdxW'(const_entry);
   for (genvar w = 0; w < ConstFields; w++) begin : g_const_word
-    assign const_wdata[w*CoeffW+:CoeffW] = entry_data[256*sub[0]+64*w+:CoeffW];
+    assign const_wdata[w*CoeffW+:CoeffW] = entry_data[LevelEntryW*sub[0]+LevelWordW*w+:CoeffW];
   end
 
   // Key directory, written from its beats and read back for the key header checks
   logic [31:0] dir_galois_raw;
 
-  assign dir_galois_raw = entry_data[128*sub+:32];
+  assign dir_galois_raw = entry_data[KeydirEntryW*sub+KeydirGalois+:32];
   assign dir_en = ((state == SuDirRsp) && entry_valid && dir_entry_index < cfg.rotations) ||
       (state == SuKeyFetch) || (state == SuDirFill);
   assign dir_we = (state == SuDirRsp) || (state == SuDirFill);
   assign dir_idx = DirIdxW'((state == SuDirRsp) ? dir_entry_index : count);
   assign dir_wdata.galois = (state == SuDirFill) ? GaloisW'(1) : GaloisW'(dir_galois_raw);
-  assign dir_wdata.key_addr = (state == SuDirFill) ? '0 : entry_data[128*sub+64+:AxiAddrW];
+  assign dir_wdata.key_addr = (state == SuDirFill) ? '0 : entry_data[KeydirEntryW*sub+KeydirKey+:AxiAddrW];
 
   // Expected element of the entry about to be checked
   assign expect_request = (state == SuExpect);
@@ -240,11 +240,11 @@ module snk_seq_expand_setup
   logic [8:0] ctx_num_q;
   logic       ctx_bad;
 
-  assign ctx_log_n = rd.rsp_data[7:0];
-  assign ctx_top = rd.rsp_data[15:8];
-  assign ctx_special = rd.rsp_data[23:16];
-  assign ctx_dnum = rd.rsp_data[31:24];
-  assign ctx_alpha = rd.rsp_data[39:32];
+  assign ctx_log_n = rd.rsp_data[CtxLogN+:8];
+  assign ctx_top = rd.rsp_data[CtxTop+:8];
+  assign ctx_special = rd.rsp_data[CtxSpecial+:8];
+  assign ctx_dnum = rd.rsp_data[CtxDnum+:8];
+  assign ctx_alpha = rd.rsp_data[CtxAlpha+:8];
   assign ctx_num_q = 9'(ctx_top) + 9'd1;
   assign ctx_bad = (ctx_log_n < 8'(LogBlockCoeffs)) || (ctx_log_n > 8'(MAX_LOG_N)) ||
       (ctx_num_q > 9'(MAX_LIMBS)) || (ctx_special == '0) || (ctx_special > 8'(MaxSpecial)) ||
@@ -407,9 +407,9 @@ module snk_seq_expand_setup
 
         SuCtRsp: begin
           if (rsp_fire) begin
-            cfg.level <= CountW'(rd.rsp_data[15:8]);
-            cfg.num_q <= CountW'(rd.rsp_data[15:8]) + 1'b1;
-            in_log_scale <= rd.rsp_data[64+:LogScaleW];
+            cfg.level <= CountW'(rd.rsp_data[CtLevel+:8]);
+            cfg.num_q <= CountW'(rd.rsp_data[CtLevel+:8]) + 1'b1;
+            in_log_scale <= rd.rsp_data[CtScale+:LogScaleW];
           end
           if (read_done) begin
             count <= '0;
@@ -429,10 +429,10 @@ module snk_seq_expand_setup
           if (rsp_fire) begin
             count <= count + 1'b1;
             if (count == cfg.level) begin
-              level_log_q <= rd.rsp_data[320+:LogScaleW];
+              level_log_q <= rd.rsp_data[PrimeLog2Q+:LogScaleW];
             end
             if (count + 1'b1 == cfg.level) begin
-              below_log_q <= rd.rsp_data[320+:LogScaleW];
+              below_log_q <= rd.rsp_data[PrimeLog2Q+:LogScaleW];
             end
           end
           if (read_done) begin
@@ -527,7 +527,7 @@ module snk_seq_expand_setup
 
         SuWeightRsp: begin
           if (rsp_fire) begin
-            weight_log_scale <= rd.rsp_data[64+:LogScaleW];
+            weight_log_scale <= rd.rsp_data[PtScale+:LogScaleW];
           end
           if (read_done) begin
             state <= SuConvStart;
@@ -548,14 +548,14 @@ module snk_seq_expand_setup
         SuConvRsp: begin
           if (entry_valid && !(count == '0 && sub < phase) && conv_entry < dnum + CountW'(2)) begin
             if (conv_entry < dnum) begin
-              cfg.table_addr[conv_entry[2:0]] <= entry_data[128*sub+:AxiAddrW];
-              cfg.table_rows[conv_entry[2:0]] <= LimbRowW'(entry_data[128*sub+64+:32] >> LogLanes);
+              cfg.table_addr[conv_entry[2:0]] <= entry_data[ConvEntryW*sub+ConvAddr+:AxiAddrW];
+              cfg.table_rows[conv_entry[2:0]] <= LimbRowW'(entry_data[ConvEntryW*sub+ConvWords+:32] >> LogLanes);
             end else if (conv_entry == dnum) begin
-              cfg.table_addr[TableModDown] <= entry_data[128*sub+:AxiAddrW];
-              cfg.table_rows[TableModDown] <= LimbRowW'(entry_data[128*sub+64+:32] >> LogLanes);
+              cfg.table_addr[TableModDown] <= entry_data[ConvEntryW*sub+ConvAddr+:AxiAddrW];
+              cfg.table_rows[TableModDown] <= LimbRowW'(entry_data[ConvEntryW*sub+ConvWords+:32] >> LogLanes);
             end else begin
-              cfg.table_addr[TableRescale] <= entry_data[128*sub+:AxiAddrW];
-              cfg.table_rows[TableRescale] <= LimbRowW'(entry_data[128*sub+64+:32] >> LogLanes);
+              cfg.table_addr[TableRescale] <= entry_data[ConvEntryW*sub+ConvAddr+:AxiAddrW];
+              cfg.table_rows[TableRescale] <= LimbRowW'(entry_data[ConvEntryW*sub+ConvWords+:32] >> LogLanes);
             end
           end
           if (beat_end) begin
@@ -650,19 +650,19 @@ module snk_seq_expand_setup
     end else if (state == SuCtxRsp && rsp_fire && ctx_bad) begin
       next_error = ERR_DESC;
     end else if (state == SuCtRsp && rsp_fire &&
-                 (rd.rsp_data[7:0] != 8'(cfg.log_n) || rd.rsp_data[15:8] >= 8'(cfg.num_q_top))) begin
+                 (rd.rsp_data[CtLogN+:8] != 8'(cfg.log_n) || rd.rsp_data[CtLevel+:8] >= 8'(cfg.num_q_top))) begin
       next_error = ERR_DESC;
-    end else if (state == SuCtRsp && rsp_fire && cfg.rescale && rd.rsp_data[15:8] == '0) begin
+    end else if (state == SuCtRsp && rsp_fire && cfg.rescale && rd.rsp_data[CtLevel+:8] == '0) begin
       next_error = ERR_LEVEL;
-    end else if (state == SuCtRsp && rsp_fire && layer && rd.rsp_data[15:8] < 8'd2) begin
+    end else if (state == SuCtRsp && rsp_fire && layer && rd.rsp_data[CtLevel+:8] < 8'd2) begin
       next_error = ERR_LEVEL;
     end else if (state == SuDirRsp && entry_valid && dir_entry_index < cfg.rotations &&
                  (!dir_galois_raw[0] || (dir_galois_raw >> (cfg.log_n + 1'b1)) != '0)) begin
       next_error = ERR_KEYDIR;
-    end else if (state == SuKeyRsp && rsp_fire && rd.rsp_data[31:0] != 32'(dir_rdata.galois)) begin
+    end else if (state == SuKeyRsp && rsp_fire && rd.rsp_data[KeyGalois+:32] != 32'(dir_rdata.galois)) begin
       next_error = ERR_KEYDIR;
-    end else if (state == SuWeightRsp && rsp_fire && (rd.rsp_data[15:8] != 8'(cfg.num_q) ||
-                                                      rd.rsp_data[23:16] != (cfg.after ? 8'd0 : 8'(cfg.num_special)))) begin
+    end else if (state == SuWeightRsp && rsp_fire && (rd.rsp_data[PtQLimbs+:8] != 8'(cfg.num_q) ||
+                                                      rd.rsp_data[PtPLimbs+:8] != (cfg.after ? 8'd0 : 8'(cfg.num_special)))) begin
       next_error = ERR_DESC;
     end
   end

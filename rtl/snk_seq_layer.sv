@@ -81,20 +81,20 @@ module snk_seq_layer
   logic [AxiAddrW-1:0] ws_addr;
   logic [AxiAddrW-1:0] mask_addr;
 
-  assign depthwise = desc[9];
-  assign height = desc[79:64];
-  assign width = desc[95:80];
-  assign channels_in = desc[111:96];
-  assign channels_out = desc[127:112];
-  assign gap = desc[143:128];
-  assign kernel = desc[151:144];
-  assign stride = desc[159:152];
-  assign ws_size = desc[223:192];
-  assign ct_in_addr = desc[304+:AxiAddrW];
-  assign ct_out_addr = desc[344+:AxiAddrW];
-  assign weight_addr = desc[384+:AxiAddrW];
-  assign ws_addr = desc[424+:AxiAddrW];
-  assign mask_addr = desc[464+:AxiAddrW];
+  assign depthwise = desc[DescFlagDepthwise];
+  assign height = desc[DescHeight+:16];
+  assign width = desc[DescWidth+:16];
+  assign channels_in = desc[DescChannelsIn+:16];
+  assign channels_out = desc[DescChannelsOut+:16];
+  assign gap = desc[DescGap+:16];
+  assign kernel = desc[DescKernel+:8];
+  assign stride = desc[DescStride+:8];
+  assign ws_size = desc[DescWsSize+:32];
+  assign ct_in_addr = desc[DescCtIn+:AxiAddrW];
+  assign ct_out_addr = desc[DescCtOut+:AxiAddrW];
+  assign weight_addr = desc[DescWeight+:AxiAddrW];
+  assign ws_addr = desc[DescWsAddr+:AxiAddrW];
+  assign mask_addr = desc[DescMask+:AxiAddrW];
 
   // Log2 of a power of two, and whether it is one
   function automatic logic [GeoW-1:0] log2_of(input logic [15:0] value);
