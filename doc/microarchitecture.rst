@@ -175,10 +175,10 @@ different banks. It first places every pool resident. If that runs past the
 scratchpad, it places them again with the c1 coefficient limbs and the
 special-limb accumulators kept in the workspace, and, for a call that
 rescales, once more with the outputs that wait for the rescale kept there as
-well. The job ends with CAPACITY only when the last placement fails, or when
-the spilled limbs do not fit the workspace that is left behind the layer's
-own extents. The conversion tables share one slot when each of them fits an
-eighth of it.
+well. The pool sizes, the order of the walks and the rule for CAPACITY are
+specified in the interface document (section "Capacity"), and the plan
+follows them exactly. The walk keeps its slot counts three bits wider than a
+slot index, so even the largest pools (4,096 slots each) never wrap it.
 
 .. list-table::
    :header-rows: 1
@@ -216,9 +216,9 @@ region as destination and every load names it as source, so a load waits
 until every earlier store to that pool has retired, and the mover retires a
 store only after its last write response (see the design review).
 
-For example, the first rotation sum of the reduced-build test (N = 2^12, five
-Q limbs, three special limbs, two digits, two outputs of four rotations) needs
-65 of the 64 slots resident and 54 with spilling.
+The table packing is judged on the word counts of the conversion directory
+as they are read, not on the table rows, so no entry of an earlier job can
+change the decision.
 
 Flush
 -----

@@ -166,7 +166,6 @@ module snk_seq_expand
   logic [AxiAddrW-1:0] out_spill_addr;
   logic                plan_ok;
   logic [SpadRowW-1:0] base_row         [NumPools];
-  logic                tables_fit;
   logic                packed_tables;
   logic [        15:0] spill_limbs;
   logic [AxiAddrW-1:0] spill_bytes;
@@ -177,15 +176,6 @@ module snk_seq_expand
 
   assign plan_start = (state == ExSetup || state == ExCallSetup) && setup_done &&
       setup_error == ERR_NONE && !stop_pending && (state == ExCallSetup || !layer);
-
-  always_comb begin
-    tables_fit = 1'b1;
-    for (int i = 0; i < NumTables; i++) begin
-      if (32'(cfg.table_rows[i]) > (32'd1 << (cfg.log_slot_rows - LogNW'(LogTablesPerSlot)))) begin
-        tables_fit = 1'b0;
-      end
-    end
-  end
 
   // Spilled limbs: the c1 coefficient pool, the special accumulators (output,
   // polynomial, limb), then the outputs before the rescale, all placed after
@@ -203,7 +193,7 @@ module snk_seq_expand
       out_spill_addr <= '0;
     end else begin
       if (plan_start) begin
-        packed_tables <= tables_fit;
+        packed_tables <= cfg.tables_small;
         spill_limbs <= 16'(cfg.num_q) + ((16'(cfg.inner_outputs) * 16'(cfg.num_special)) << 1);
         ws_room <= AxiAddrW'(desc[DescWsSize+:32]) - ws_base;
         spill_addr <= desc[DescWsAddr+:AxiAddrW] + ws_base;

@@ -158,6 +158,7 @@ package snk_seq_expand_pkg;
     logic [CountW-1:0]                     last_keyed;
     logic [TableEntries-1:0][AxiAddrW-1:0] table_addr;
     logic [TableEntries-1:0][LimbRowW-1:0] table_rows;
+    logic                                  tables_small;
     logic [AxiAddrW-1:0]                   ct_in_addr;
     logic [AxiAddrW-1:0]                   ct_out_addr;
     logic [AxiAddrW-1:0]                   weight_addr;

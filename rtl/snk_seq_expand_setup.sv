@@ -538,6 +538,7 @@ module snk_seq_expand_setup
           read_addr <= conv_level_addr & ~AxiAddrW'(63);
           phase <= conv_level_addr[5:4];
           read_beats <= (12'(conv_level_addr[5:4]) + 12'(dnum) + 12'd5) >> 2;
+          cfg.tables_small <= 1'b1;
           count <= '0;
           state <= SuConvReq;
         end
@@ -547,6 +548,9 @@ module snk_seq_expand_setup
         // ModUp tables of the digits, then ModDown, then rescale; rows are whole LANES groups
         SuConvRsp: begin
           if (entry_valid && !(count == '0 && sub < phase) && conv_entry < dnum + CountW'(2)) begin
+            if (entry_data[ConvEntryW*sub+ConvWords+:32] > (32'd1 << (cfg.log_n - LogNW'(LogTablesPerSlot)))) begin
+              cfg.tables_small <= 1'b0;
+            end
             if (conv_entry < dnum) begin
               cfg.table_addr[conv_entry[2:0]] <= entry_data[ConvEntryW*sub+ConvAddr+:AxiAddrW];
               cfg.table_rows[conv_entry[2:0]] <= LimbRowW'(entry_data[ConvEntryW*sub+ConvWords+:32] >> LogLanes);

@@ -50,6 +50,10 @@ module snk_seq_plan
   end
   localparam int unsigned PoolW = PoolIdxW;
 
+  // Slot counts are kept wide enough that no walk wraps. The largest pools
+  // (2·O·n outputs, 2·O·k special accumulators) reach 4,096 slots each.
+  localparam int unsigned PlanW = SlotW + 3;
+
   typedef enum logic [1:0] {
     PlanIdle,
     PlanWalk,
@@ -59,25 +63,25 @@ module snk_seq_plan
   plan_state_e             state;
   logic        [PoolW-1:0] walk;
   logic        [PoolW-1:0] pool;
-  logic        [SlotW-1:0] cursor;
-  logic        [SlotW-1:0] pool_size;
+  logic        [PlanW-1:0] cursor;
+  logic        [PlanW-1:0] pool_size;
   logic                    align_before;
   logic        [LogNW-1:0] log_slot_rows;
   logic        [LogNW-1:0] log_slots_per_bank;
-  logic        [SlotW-1:0] bank_mask;
-  logic        [SlotW-1:0] start_slot;
-  logic        [SlotW-1:0] end_slot;
+  logic        [PlanW-1:0] bank_mask;
+  logic        [PlanW-1:0] start_slot;
+  logic        [PlanW-1:0] end_slot;
   logic        [  SlotW:0] total_slots;
-  logic        [SlotW-1:0] source_end;
-  logic        [SlotW-1:0] pool_slots;
-  logic        [SlotW-1:0] spill_acc_slots;
+  logic        [PlanW-1:0] source_end;
+  logic        [PlanW-1:0] pool_slots;
+  logic        [PlanW-1:0] spill_acc_slots;
   logic                    shares_source_bank;
 
   // Slot geometry
   assign log_slot_rows = log_n - LogNW'(LogLanes);
   assign log_slots_per_bank = (log_slot_rows >= LogNW'(LogBankRows)) ? '0 :
       LogNW'(LogBankRows) - log_slot_rows;
-  assign bank_mask = (SlotW'(1) << log_slots_per_bank) - SlotW'(1);
+  assign bank_mask = (PlanW'(1) << log_slots_per_bank) - PlanW'(1);
   assign total_slots = (SlotW + 1)'(TotalRows >> log_slot_rows);
 
   // The NTT sources share their bank group only with pools that no transform
@@ -141,37 +145,37 @@ module snk_seq_plan
     end
   end
 
-  assign shares_source_bank = (cursor & ~bank_mask) == ((source_end - SlotW'(1)) & ~bank_mask);
+  assign shares_source_bank = (cursor & ~bank_mask) == ((source_end - PlanW'(1)) & ~bank_mask);
 
   // Pool sizes in slots
   always_comb begin
     pool_size = '0;
     case (pool)
-      PoolTmp: pool_size = SlotW'(2);
-      PoolScratch: pool_size = SlotW'(1);
-      PoolC0, PoolC1: pool_size = SlotW'(num_q);
-      PoolCoef: pool_size = spill ? SlotW'(alpha) : SlotW'(num_q);
-      PoolTable: pool_size = packed_tables ? SlotW'(1) : SlotW'(NumTables);
-      PoolDigit: pool_size = SlotW'(digits) << 1;
-      PoolRing: pool_size = SlotW'(ring_set_slots) << 1;
-      PoolTemp: pool_size = (after || unit_weight) ? '0 : SlotW'(4);
+      PoolTmp: pool_size = PlanW'(2);
+      PoolScratch: pool_size = PlanW'(1);
+      PoolC0, PoolC1: pool_size = PlanW'(num_q);
+      PoolCoef: pool_size = spill ? PlanW'(alpha) : PlanW'(num_q);
+      PoolTable: pool_size = packed_tables ? PlanW'(1) : PlanW'(NumTables);
+      PoolDigit: pool_size = PlanW'(digits) << 1;
+      PoolRing: pool_size = PlanW'(ring_set_slots) << 1;
+      PoolTemp: pool_size = (after || unit_weight) ? '0 : PlanW'(4);
       // Spilled, the Q accumulators lose their second buffer, so a limb's
       // rotations wait for the previous limb's finish
-      PoolAccQ: pool_size = SlotW'(inner_outputs) << (spill ? 1 : 2);
+      PoolAccQ: pool_size = PlanW'(inner_outputs) << (spill ? 1 : 2);
       PoolAccP: pool_size = spill ? spill_acc_slots : pool_slots;
-      PoolModDown: pool_size = after ? SlotW'(inner_outputs) << 1 : '0;
-      PoolOut: pool_size = !rescale ? '0 : spill_out ? SlotW'(1) :
-          (SlotW'(outputs) * SlotW'(num_q)) << 1;
-      PoolNttOut, PoolStore: pool_size = SlotW'(2);
-      PoolRcoef: pool_size = rescale ? SlotW'(1) : '0;
+      PoolModDown: pool_size = after ? PlanW'(inner_outputs) << 1 : '0;
+      PoolOut: pool_size = !rescale ? '0 : spill_out ? PlanW'(1) :
+          (PlanW'(outputs) * PlanW'(num_q)) << 1;
+      PoolNttOut, PoolStore: pool_size = PlanW'(2);
+      PoolRcoef: pool_size = rescale ? PlanW'(1) : '0;
       default: pool_size = '0;
     endcase
   end
 
   // Spilled, one special limb of every accumulator stays, or the k limbs of one conversion
-  assign pool_slots = (SlotW'(inner_outputs) * SlotW'(num_special)) << 1;
-  assign spill_acc_slots = ((SlotW'(inner_outputs) << 1) > SlotW'(num_special)) ?
-      SlotW'(inner_outputs) << 1 : SlotW'(num_special);
+  assign pool_slots = (PlanW'(inner_outputs) * PlanW'(num_special)) << 1;
+  assign spill_acc_slots = ((PlanW'(inner_outputs) << 1) > PlanW'(num_special)) ?
+      PlanW'(inner_outputs) << 1 : PlanW'(num_special);
 
   assign start_slot = align_before ? ((cursor + bank_mask) & ~bank_mask) : cursor;
   assign end_slot   = start_slot + pool_size;
@@ -213,7 +217,7 @@ module snk_seq_plan
           end
         end
         PlanCheck: begin
-          if ({1'b0, cursor} <= total_slots) begin
+          if (cursor <= PlanW'(total_slots)) begin
             done  <= 1'b1;
             fits  <= 1'b1;
             state <= PlanIdle;
