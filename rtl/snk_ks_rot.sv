@@ -75,6 +75,9 @@ module snk_ks_rot
   logic       [ GaloisW-1:0] galois;
   logic                      fire;
   logic                      block_end;
+  logic                      fetched;
+  dir_entry_t                entry_held;
+  dir_entry_t                entry;
 
   // Loop predicates
   assign keyed = (galois != GaloisW'(1));
@@ -88,6 +91,22 @@ module snk_ks_rot
   assign num_rows = (LimbRowW + 1)'(1) << cfg.log_block_rows;
   assign block_offset = AxiAddrW'(block) * AxiAddrW'(BlockBytes);
   assign fire = emit_valid && emit_ready;
+
+  // The directory word is valid only in the cycle after its read, so the
+  // blocks after the first take the copy held from that cycle
+  assign entry = fetched ? dir_entry : entry_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      fetched <= 1'b0;
+      entry_held <= '0;
+    end else begin
+      fetched <= (state == RotFetch);
+      if (state == RotSetup) begin
+        entry_held <= entry;
+      end
+    end
+  end
 
   // Operand rows
   function automatic logic [SpadRowW-1:0] slot_row(input logic [SpadRowW-1:0] base,
@@ -329,15 +348,15 @@ module snk_ks_rot
 
         // A rotation by 0 adds nothing to a special limb and is skipped
         RotSetup: begin
-          galois <= dir_entry.galois;
+          galois <= entry.galois;
           digit <= '0;
           poly <= 1'b0;
           output_index <= cfg.after ? rotation : '0;
           step <= 1'b0;
-          key_addr <= dir_entry.key_addr + AxiAddrW'(HeaderBytes) + key_limb_offset + block_offset;
+          key_addr <= entry.key_addr + AxiAddrW'(HeaderBytes) + key_limb_offset + block_offset;
           weight_addr <= weight_rot_addr + AxiAddrW'(HeaderBytes) + weight_limb_offset +
               block_offset;
-          if (dir_entry.galois == GaloisW'(1) && special) begin
+          if (entry.galois == GaloisW'(1) && special) begin
             if (last_rotation) begin
               state <= RotIdle;
               done  <= 1'b1;
@@ -346,7 +365,7 @@ module snk_ks_rot
               rotation <= rotation + 1'b1;
               weight_rot_addr <= weight_rot_addr + cfg.weight_rot_stride;
             end
-          end else if (dir_entry.galois != GaloisW'(1)) begin
+          end else if (entry.galois != GaloisW'(1)) begin
             state <= RotLoadKey;
           end else begin
             state <= weight_loop ? RotLoadWeight : RotZero;

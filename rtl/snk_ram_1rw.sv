@@ -8,6 +8,8 @@ module snk_ram_1rw #(
     parameter int unsigned WIDTH = 36,
     parameter int unsigned DEPTH = 512,
     parameter int unsigned WAKE_CYCLES = snk_pkg::WakeCycles,
+    // Simulation only: read data of a flop array is unknown after its valid cycle
+    parameter bit SIM_STRICT_READ = 1'b0,
     localparam int unsigned AddrW = (DEPTH <= 1) ? 1 : $clog2(DEPTH)
 ) (
     input  logic             clk,
@@ -24,6 +26,14 @@ module snk_ram_1rw #(
   localparam int unsigned WakeW = $clog2(WAKE_CYCLES + 1);
   localparam int unsigned MacroMinBits = 4096;
   localparam bit MacroSized = WIDTH * DEPTH > MacroMinBits;
+
+  // SNK_RAM_STRICT_READ makes every array's simulation model strict, so a
+  // requester that relies on a held word fails whatever the array's size
+`ifdef SNK_RAM_STRICT_READ
+  localparam bit StrictRead = 1'b1;
+`else
+  localparam bit StrictRead = MacroSized || SIM_STRICT_READ;
+`endif
 
 `ifdef SNK_ASAP7_MACROS
   localparam bit UseMacros = MacroSized;
@@ -126,7 +136,7 @@ module snk_ram_1rw #(
       end
     end
 
-    assign rdata = (MacroSized && !read_q) ? 'x : read_word;
+    assign rdata = (StrictRead && !read_q) ? 'x : read_word;
 `endif
   end
 

@@ -313,9 +313,12 @@ module snk_seq_expand
   );
 
   // Key directory, filled by the setup and read by the rotation loop
+  // The directory is small enough for flops, but its readers must take the
+  // word in its valid cycle alone, so simulation treats it like a macro
   snk_ram_1rw #(
-      .WIDTH(DirW),
-      .DEPTH(MaxRotations)
+      .WIDTH          (DirW),
+      .DEPTH          (MaxRotations),
+      .SIM_STRICT_READ(1'b1)
   ) u_dir (
       .clk  (clk),
       .rst_n(rst_n),

@@ -127,6 +127,7 @@ module snk_seq_expand_setup
   logic      [         1:0] phase;
   logic      [         1:0] dir_phase;
   logic      [ GaloisW-1:0] expected;
+  logic      [ GaloisW-1:0] key_galois;
   logic      [  CountW-1:0] dnum;
   logic      [  CountW-1:0] num_primes;
   logic      [  CountW-1:0] remaining;
@@ -293,6 +294,7 @@ module snk_seq_expand_setup
       beat_buf <= '0;
       dir_phase <= '0;
       expected <= '0;
+      key_galois <= '0;
     end else begin
       done <= 1'b0;
       if (stop && state != SuIdle) begin
@@ -492,6 +494,7 @@ module snk_seq_expand_setup
         SuKeyFetch: state <= SuKeyCheck;
 
         SuKeyCheck: begin
+          key_galois <= dir_rdata.galois;
           read_addr  <= dir_rdata.key_addr;
           read_beats <= 12'd1;
           if (layer && dir_rdata.galois != expected) begin
@@ -663,7 +666,7 @@ module snk_seq_expand_setup
     end else if (state == SuDirRsp && entry_valid && dir_entry_index < cfg.rotations &&
                  (!dir_galois_raw[0] || (dir_galois_raw >> (cfg.log_n + 1'b1)) != '0)) begin
       next_error = ERR_KEYDIR;
-    end else if (state == SuKeyRsp && rsp_fire && rd.rsp_data[KeyGalois+:32] != 32'(dir_rdata.galois)) begin
+    end else if (state == SuKeyRsp && rsp_fire && rd.rsp_data[KeyGalois+:32] != 32'(key_galois)) begin
       next_error = ERR_KEYDIR;
     end else if (state == SuWeightRsp && rsp_fire && (rd.rsp_data[PtQLimbs+:8] != 8'(cfg.num_q) ||
                                                       rd.rsp_data[PtPLimbs+:8] != (cfg.after ? 8'd0 : 8'(cfg.num_special)))) begin

@@ -388,8 +388,8 @@ typedef struct {
 
 // Image faults the model does not make; each names the status it must end with
 enum { PATCH_NONE, PATCH_EVEN_KEYDIR, PATCH_NO_ROTATIONS, PATCH_TOO_MANY_OUTPUTS, PATCH_CTX_ALPHA,
-       PATCH_CT_LOG_N, PATCH_WEIGHT_SPECIAL, PATCH_SMALL_WORKSPACE };
-static const int patch_status[] = {0, 5, 1, 1, 1, 1, 1, 3};
+       PATCH_CT_LOG_N, PATCH_WEIGHT_SPECIAL, PATCH_SMALL_WORKSPACE, PATCH_KEY_HEADER };
+static const int patch_status[] = {0, 5, 1, 1, 1, 1, 1, 3, 5};
 
 static const case_t cases[] = {
     // Two outputs; rotation by 1, by 0, by slots-1 and conjugation; short final digit; rescale
@@ -459,6 +459,8 @@ static const case_t cases[] = {
     {14, 11, 4, 3, 10, 2, 2, 1, 0, -1, {1, 0}, {0, 0}, 0},
     // Spilled, weights after ModDown with a rotation by 0 and conjugation
     {14, 11, 4, 3, 8, 2, 3, 1, 0, -1, {0, 5}, {0, 1}, 0},
+    // The second key's header names another Galois element than its directory entry
+    {12, 2, 2, 2, 2, 2, 1, 0, 0, -1, {1, 2}, {0, 0}, 0, PATCH_KEY_HEADER},
 };
 
 int exp_num_cases(void) { return (int)(sizeof cases / sizeof cases[0]); }
@@ -520,6 +522,13 @@ static void apply_patch(int patch) {
     case PATCH_WEIGHT_SPECIAL:
       mem[(u64)snk_model_addr(model, "weight") - IMAGE_BASE + 2] += 1;
       break;
+    case PATCH_KEY_HEADER: {
+      const uint8_t *entry = mem + ((u64)snk_model_addr(model, "keydir") - IMAGE_BASE) + 16 + 8;
+      u64 key = 0;
+      for (int b = 0; b < 8; b++) key |= (u64)entry[b] << (8 * b);
+      mem[key - IMAGE_BASE] += 2;
+      break;
+    }
     case PATCH_SMALL_WORKSPACE:
       desc[24] = 64;
       desc[25] = desc[26] = desc[27] = 0;
