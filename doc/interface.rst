@@ -777,7 +777,13 @@ Code  Name       Cause                                            Outcome
 7     AXI_WR     SLVERR or DECERR on a write                      job stopped after draining
 8     ABORT      CTRL.ABORT written                               running job stopped
 9     CANCELLED  a job in the queue behind an error or abort      job not started
+10    INTERNAL   a micro-op that names no execution unit          job stopped after draining
 ===== ========== ================================================ ====================================================
+
+INTERNAL marks a fault inside the engine. The sequencer builds every
+micro-op with one of its five units, so no job ends with INTERNAL unless the
+hardware is faulty. The dispatcher holds such a micro-op, takes no further
+micro-ops and ends the job, so it is never lost without a code.
 
 A stopped job leaves its output undefined. The engine reaches a stopped
 state only after every transaction it issued has completed, so no response

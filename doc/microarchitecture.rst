@@ -77,6 +77,14 @@ row of its limb and a last-read mark. When a micro-op issues, the dispatcher
 attaches the constants of its prime (q, the Barrett constant, the root and its
 inverse, and N^-1) and a tag, so the units hold no prime table of their own.
 
+The unit field has room for eight values and names one of five units. The
+sub-expanders set it from constants, so the expander never emits another
+value, and its checker asserts that. Should such a micro-op still reach the
+dispatcher (a hardware fault), it stays in the entry register, which stops
+the stream, and the job ends with INTERNAL. The flush then clears it. The
+dispatcher's checker asserts that such a micro-op is neither dropped nor
+queued and that it raises the error.
+
 Every unit takes one micro-op at a time through a valid/ready handshake and
 retires micro-ops in issue order with a one-cycle pulse that carries the tag.
 A unit keeps its busy flag high while anything in it would change at the next

@@ -148,7 +148,8 @@ package snk_pkg;
     ERR_AXI_RD    = 4'd6,
     ERR_AXI_WR    = 4'd7,
     ERR_ABORT     = 4'd8,
-    ERR_CANCELLED = 4'd9
+    ERR_CANCELLED = 4'd9,
+    ERR_INTERNAL  = 4'd10
   } err_e;
 
   // Descriptor opcodes

@@ -243,9 +243,10 @@ module snk_seq_dispatch
   );
 
   // The entry register frees when its micro-op enters the queue. A micro-op that
-  // names no unit is dropped here because no queue could ever take it. Reset
-  // gates the ready so that no micro-op is taken while the core is held.
-  assign seq.uop_ready = rst_n && !flushing && (!entry_valid || entry_push || !entry_known_unit);
+  // names no unit stays here, stops the stream and ends the job with INTERNAL
+  // until the flush clears it. Reset gates the ready so that no micro-op is
+  // taken while the core is held.
+  assign seq.uop_ready = rst_n && !flushing && (!entry_valid || entry_push);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -255,7 +256,7 @@ module snk_seq_dispatch
       if (seq.uop_valid && seq.uop_ready) begin
         entry_valid <= 1'b1;
         next_tag    <= next_tag + 1'b1;
-      end else if (entry_push || flushing || !entry_known_unit) begin
+      end else if (entry_push || flushing) begin
         entry_valid <= 1'b0;
       end
     end
@@ -446,6 +447,9 @@ module snk_seq_dispatch
 
   always_comb begin
     first_error = ERR_NONE;
+    if (entry_valid && !entry_known_unit && !flushing) begin
+      first_error = ERR_INTERNAL;
+    end
     for (int u = NumUnits - 1; u >= 0; u--) begin
       if (retire_q[u] && (retire_err_q[u] != ERR_NONE)) begin
         first_error = retire_err_q[u];

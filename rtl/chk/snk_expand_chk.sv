@@ -78,6 +78,10 @@ module snk_expand_chk
   assert property (uop_valid |-> uop.num_rows != '0)
   else $error("micro-op without rows");
 
+  // Every micro-op names one of the five units
+  assert property (uop_valid |-> uop.unit <= UNIT_BCONV)
+  else $error("micro-op names no unit");
+
   assert property (uop_valid && uop.unit == UNIT_NTT |-> uop.src[0].valid && uop.dst[0].valid &&
                    uop.dst[1].valid && uop.src[0].row != uop.dst[0].row &&
                    uop.dst[0].row != uop.dst[1].row)

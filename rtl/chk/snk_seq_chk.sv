@@ -30,7 +30,8 @@ module snk_seq_chk
     input logic [NumUnits-1:0]           retire_q,
 
     input logic flushing,
-    input logic sb_clear
+    input logic sb_clear,
+    input logic err_valid
 );
 
   // Program-order record of every micro-op that entered and has not retired
@@ -160,8 +161,18 @@ module snk_seq_chk
   )) || flush)
   else $error("snk_seq_chk: micro-op changed or withdrawn while stalled");
 
-  assert property (@(posedge clk) disable iff (!rst_n) entry_valid |-> entry_known_unit)
-  else $error("snk_seq_chk: micro-op names no unit");
+  // A micro-op that names no unit is held until the flush and raises an error
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_valid && !entry_known_unit && !flushing |=> entry_valid || flushing)
+  else $error("snk_seq_chk: micro-op that names no unit was dropped");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_valid && !entry_known_unit && !flushing |=> err_valid || flushing)
+  else $error("snk_seq_chk: micro-op that names no unit raised no error");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_valid && !entry_known_unit |-> !entry_push)
+  else $error("snk_seq_chk: micro-op that names no unit entered a queue");
 
   for (genvar u = 0; u < NumUnits; u++) begin : g_unit
     // Region ordering
@@ -253,5 +264,6 @@ bind snk_seq_dispatch snk_seq_chk #(
     }),
     .retire_q(retire_q),
     .flushing(flushing),
-    .sb_clear(sb_clear)
+    .sb_clear(sb_clear),
+    .err_valid(seq.err_valid)
 );

@@ -90,6 +90,7 @@
 #define SNK_ERR_AXI_WR 7u
 #define SNK_ERR_ABORT 8u
 #define SNK_ERR_CANCELLED 9u
+#define SNK_ERR_INTERNAL 10u
 
 /* Sizes */
 #define SNK_BEAT_BYTES 64u

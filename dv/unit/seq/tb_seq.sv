@@ -189,6 +189,11 @@ module tb #(
   int unsigned                      n_flushes;
   int unsigned                      n_unit_errors;
   int unsigned                      n_full_stalls;
+  int unsigned                      n_no_unit;
+
+  // Micro-ops that name no unit, held by the dispatcher until the flush
+  logic            [      TagW-1:0] held              [         $];
+  bit                               no_unit_next;
 
   task automatic fail(input string message);
     errors++;
@@ -258,6 +263,7 @@ module tb #(
     end
     first_error  = ERR_NONE;
     flush_active = 1'b0;
+    held.delete();
   endtask
 
   task automatic model_enter(input uop_t op);
@@ -272,6 +278,17 @@ module tb #(
     ops[tag].state = OP_ENTERED;
     ops[tag].reads = '0;
     ops[tag].writes = '0;
+    if (op.unit > UNIT_BCONV) begin
+      order.push_back(tag);
+      held.push_back(tag);
+      if (first_error == ERR_NONE) begin
+        first_error = ERR_INTERNAL;
+      end
+      n_entered++;
+      n_no_unit++;
+      last_progress = cycle;
+      return;
+    end
     for (int k = 0; k < 4; k++) begin
       if (op.src[k].valid) begin
         ops[tag].reads[op.src[k].region] = 1'b1;
@@ -392,6 +409,12 @@ module tb #(
       end
       flush_accepts[u] = 0;
     end
+    while (held.size() != 0) begin
+      logic [TagW-1:0] tag;
+      tag = held.pop_front();
+      ops[tag].state = OP_DROPPED;
+      remove_order(tag);
+    end
     live_model   = '0;
     first_error  = ERR_NONE;
     flush_active = 1'b0;
@@ -470,6 +493,10 @@ module tb #(
         op.dst[0] = make_operand(pick_region(), 1'b0);
       end
     endcase
+    if (no_unit_next) begin
+      op.unit = unit_e'(3'(NumUnits + $urandom_range(2)));
+      no_unit_next = 1'b0;
+    end
     return op;
   endfunction
 
@@ -678,6 +705,17 @@ module tb #(
     driver_stop <= 1'b0;
   endtask
 
+  task automatic wait_error(input string what);
+    last_progress = cycle;
+    while (!seq_if.err_valid) begin
+      @(posedge clk);
+      if (cycle - last_progress > longint'(WatchdogCycles)) begin
+        fail($sformatf("%s: no error reported within %0d cycles", what, WatchdogCycles));
+        $fatal(1, "tb_seq: hang");
+      end
+    end
+  endtask
+
   task automatic wait_entered(input int unsigned count);
     int unsigned target;
     target = n_entered + count;
@@ -704,6 +742,8 @@ module tb #(
     seq_if.prime_idx = '0;
     seq_if.prime_data = '0;
     seq_if.flush = 1'b0;
+    no_unit_next = 1'b0;
+    n_no_unit = 0;
     set_knobs(50, 20);
     model_reset();
 
@@ -746,6 +786,24 @@ module tb #(
       check_quiet_state("job after flush");
     end
 
+    // A micro-op that names no unit stops the stream and ends the job with INTERNAL
+    for (int trial = 0; trial < 2; trial++) begin
+      set_knobs(30, 30);
+      run_stream(300, 12);
+      wait_entered(20 + $urandom_range(60));
+      no_unit_next = 1'b1;
+      wait_error("micro-op with no unit");
+      if (seq_if.err_code != ERR_INTERNAL) begin
+        fail($sformatf("micro-op with no unit reported %s", seq_if.err_code.name()));
+      end
+      repeat ($urandom_range(20)) @(posedge clk);
+      flush_now(trial == 1);
+      check_quiet_state("micro-op with no unit");
+      run_stream(100, 12);
+      wait_quiet("job after a micro-op with no unit");
+      check_quiet_state("job after a micro-op with no unit");
+    end
+
     // Reset in mid-traffic, then a micro-op in the first cycle after it
     for (int trial = 0; trial < 3; trial++) begin
       set_knobs(30, 30);
@@ -773,11 +831,12 @@ module tb #(
 
     if (n_entered == 0 || n_accepted == 0 || n_raw_waits == 0 || n_overwrite_waits == 0 ||
         n_in_place == 0 || n_last_reads == 0 || n_gated_waits == 0 || n_flushes == 0 ||
-        n_dropped == 0 || n_unit_errors == 0 || n_full_stalls == 0) begin
+        n_dropped == 0 || n_unit_errors == 0 || n_full_stalls == 0 || n_no_unit == 0) begin
       fail("a required case was never exercised");
     end
-    $display("tb_seq: entered %0d accepted %0d retired %0d dropped %0d in-place %0d last-reads %0d",
-             n_entered, n_accepted, n_retired, n_dropped, n_in_place, n_last_reads);
+    $display(
+        "tb_seq: entered %0d accepted %0d retired %0d dropped %0d in-place %0d last-reads %0d no unit %0d",
+        n_entered, n_accepted, n_retired, n_dropped, n_in_place, n_last_reads, n_no_unit);
     $display(
         "tb_seq: read waits %0d overwrite waits %0d gated waits %0d full stalls %0d flushes %0d unit errors %0d",
         n_raw_waits, n_overwrite_waits, n_gated_waits, n_full_stalls, n_flushes, n_unit_errors);
