@@ -384,12 +384,15 @@ typedef struct {
   int patch;
   // Layer geometry; height 0 makes the case a rotation sum
   int height, width, channels_in, channels_out, gap, kernel, stride, depthwise;
+  // Workspace bytes that PATCH_WS_SIZE writes into the descriptor
+  long long ws_size;
 } case_t;
 
 // Image faults the model does not make; each names the status it must end with
 enum { PATCH_NONE, PATCH_EVEN_KEYDIR, PATCH_NO_ROTATIONS, PATCH_TOO_MANY_OUTPUTS, PATCH_CTX_ALPHA,
-       PATCH_CT_LOG_N, PATCH_WEIGHT_SPECIAL, PATCH_SMALL_WORKSPACE, PATCH_KEY_HEADER };
-static const int patch_status[] = {0, 5, 1, 1, 1, 1, 1, 3, 5};
+       PATCH_CT_LOG_N, PATCH_WEIGHT_SPECIAL, PATCH_SMALL_WORKSPACE, PATCH_KEY_HEADER,
+       PATCH_WS_SIZE };
+static const int patch_status[] = {0, 5, 1, 1, 1, 1, 1, 3, 5, 0};
 
 static const case_t cases[] = {
     // Two outputs; rotation by 1, by 0, by slots-1 and conjugation; short final digit; rescale
@@ -461,6 +464,18 @@ static const case_t cases[] = {
     {14, 11, 4, 3, 8, 2, 3, 1, 0, -1, {0, 5}, {0, 1}, 0},
     // The second key's header names another Galois element than its directory entry
     {12, 2, 2, 2, 2, 2, 1, 0, 0, -1, {1, 2}, {0, 0}, 0, PATCH_KEY_HEADER},
+    // Capacity rule at 32 lanes, 16 banks of 4,096 rows (128 slots at 2^14). Nine Q limbs, one
+    // special, two digits, three outputs of three rotations: 137 slots resident and 127 spilled,
+    // so 9 + 2*3*1 = 15 limbs spill, which a workspace of exactly 15 limbs holds and one beat
+    // less does not
+    {14, 8, 1, 2, 8, 3, 3, 1, 0, -1, {1, 0, 7}, {0, 0, 1}, 0, PATCH_WS_SIZE, 0, 0, 0, 0, 0, 0, 0, 0,
+     15 * 73728},
+    {14, 8, 1, 2, 8, 3, 3, 1, 0, -1, {1, 0, 7}, {0, 0, 1}, 1, PATCH_WS_SIZE, 0, 0, 0, 0, 0, 0, 0, 0,
+     15 * 73728 - 64},
+    // The same with three digits takes 129 slots spilled, so the outputs spill too
+    {14, 8, 1, 3, 8, 3, 3, 1, 0, -1, {1, 0, 7}, {0, 0, 1}, 0},
+    // Only rotations by 0: no key switch, so no spilling, and 137 slots end it with CAPACITY
+    {14, 8, 1, 2, 8, 3, 3, 1, 0, -1, {0, 0, 0}, {0, 0, 0}, 1},
 };
 
 int exp_num_cases(void) { return (int)(sizeof cases / sizeof cases[0]); }
@@ -501,9 +516,9 @@ static case_t random_case(u64 *state) {
 
 static int expect_status;
 
-static void apply_patch(int patch) {
+static void apply_patch(const case_t *c) {
   uint8_t *desc = mem + ((u64)snk_model_addr(model, "desc") - IMAGE_BASE);
-  switch (patch) {
+  switch (c->patch) {
     case PATCH_EVEN_KEYDIR:
       mem[(u64)snk_model_addr(model, "keydir") - IMAGE_BASE] = 2;
       break;
@@ -529,6 +544,9 @@ static void apply_patch(int patch) {
       mem[key - IMAGE_BASE] += 2;
       break;
     }
+    case PATCH_WS_SIZE:
+      for (int b = 0; b < 4; b++) desc[24 + b] = (uint8_t)((u64)c->ws_size >> (8 * b));
+      break;
     case PATCH_SMALL_WORKSPACE:
       desc[24] = 64;
       desc[25] = desc[26] = desc[27] = 0;
@@ -604,7 +622,7 @@ void exp_setup(int case_id, int seed, svBitVecVal *desc) {
   mem = (uint8_t *)malloc(mem_size);
   pristine = (uint8_t *)malloc(mem_size);
   for (u64 off = 0; off < mem_size; off += 64) snk_model_image_beat(model, (long long)off, (uint32_t *)(mem + off));
-    apply_patch(c->patch);
+    apply_patch(c);
   memcpy(pristine, mem, mem_size);
     memset(spad, 0, sizeof(*spad) * SPAD_ROWS);
     memset(filled_valid, 0, sizeof filled_valid);
