@@ -28,8 +28,10 @@ Failing tests
        exercise the mover, the NTT, the lanes or the scoreboard.
    * - top-red-all_limbs
      - 32 limbs at N = 2^12 do not fit the reduced build's scratchpad even
-       with spilling, so the job ends with CAPACITY where the model expects
-       success. The full build runs the same case (top-all_limbs).
+       with spilling, so the job ends with CAPACITY, as the rule of the
+       interface document (section "Capacity") gives. The reference model
+       does not apply that rule yet and expects success. The full build runs
+       the same case (top-all_limbs).
 
 Targets
 -------
@@ -127,9 +129,6 @@ Weaknesses
   unknown bits written to memory become 0 before the scoreboard compares
   them. The bound checkers' below-the-prime assertions catch unknown data in
   the engine.
-* The expander's setup compares key-directory read data several cycles after
-  the read. This is safe only while that array (64 x 57 bits) stays in
-  flops. Under the macro limit of 4,096 bits it would break.
 * The NTT's prime switch takes about 136 cycles against an aim of about 100,
   because the root table needs 15 squarings in a row through an 8-cycle
   multiplier. The 2^16 transform still meets its budget.
@@ -141,9 +140,7 @@ Weaknesses
 * The scoreboard's unbounded proof covers 2 regions only. At 4 regions the
   proof is bounded to 9 cycles from reset. The lanes' row queue proof is
   bounded to 16 cycles on a 4-bit, 8-entry instance.
-* A prime table fill while micro-ops are pending is not tested, and a
-  micro-op whose unit field is none of the five is dropped with only a
-  checker message.
+* A prime table fill while micro-ops are pending is not tested.
 * PERF_DEAD_BANKS counts bank-cycles awake with no live data, including the
   wake window, so the dead-bank target is judged on the testbench's probe,
   which allows each bank its wake latency.
