@@ -464,10 +464,10 @@ static const case_t cases[] = {
     {14, 11, 4, 3, 8, 2, 3, 1, 0, -1, {0, 5}, {0, 1}, 0},
     // The second key's header names another Galois element than its directory entry
     {12, 2, 2, 2, 2, 2, 1, 0, 0, -1, {1, 2}, {0, 0}, 0, PATCH_KEY_HEADER},
-    // Capacity rule at 32 lanes, 16 banks of 4,096 rows (128 slots at 2^14). Nine Q limbs, one
-    // special, two digits, three outputs of three rotations: 137 slots resident and 127 spilled,
-    // so 9 + 2*3*1 = 15 limbs spill, which a workspace of exactly 15 limbs holds and one beat
-    // less does not
+    // Capacity rule with 128 slots of 8 a bank at 2^14, as both lane counts of this test have.
+    // Nine Q limbs, one special, two digits, three outputs of three rotations: 137 slots resident
+    // and 127 spilled, so 9 + 2*3*1 = 15 limbs spill, which a workspace of exactly 15 limbs holds
+    // and one beat less does not
     {14, 8, 1, 2, 8, 3, 3, 1, 0, -1, {1, 0, 7}, {0, 0, 1}, 0, PATCH_WS_SIZE, 0, 0, 0, 0, 0, 0, 0, 0,
      15 * 73728},
     {14, 8, 1, 2, 8, 3, 3, 1, 0, -1, {1, 0, 7}, {0, 0, 1}, 1, PATCH_WS_SIZE, 0, 0, 0, 0, 0, 0, 0, 0,
