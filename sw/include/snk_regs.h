@@ -111,6 +111,7 @@
 /* Descriptor byte offsets; addresses are 5 bytes, least significant first */
 #define SNK_DESC_OPCODE 0u
 #define SNK_DESC_FLAGS 1u
+#define SNK_DESC_RESERVED0 2u /* u16, 0 */
 #define SNK_DESC_TAG 4u
 #define SNK_DESC_WS_SIZE 24u
 #define SNK_DESC_CTX 28u
@@ -120,6 +121,7 @@
 #define SNK_DESC_WEIGHT 48u
 #define SNK_DESC_WS_ADDR 53u
 #define SNK_DESC_MASK 58u
+#define SNK_DESC_RESERVED2 63u /* u8, 0 */
 
 /* CONV geometry, u16 unless noted */
 #define SNK_DESC_CONV_HEIGHT 8u
@@ -129,6 +131,7 @@
 #define SNK_DESC_CONV_GAP 16u
 #define SNK_DESC_CONV_KERNEL 18u /* u8 */
 #define SNK_DESC_CONV_STRIDE 19u /* u8 */
+#define SNK_DESC_RESERVED1 20u /* u32, 0 */
 #define SNK_CONV_GAP_MAX 128u
 
 /* ROTSUM geometry */
