@@ -77,6 +77,14 @@ row of its limb and a last-read mark. When a micro-op issues, the dispatcher
 attaches the constants of its prime (q, the Barrett constant, the root and its
 inverse, and N^-1) and a tag, so the units hold no prime table of their own.
 
+The unit field has room for eight values and names one of five units. The
+sub-expanders set it from constants, so the expander never emits another
+value, and its checker asserts that. Should such a micro-op still reach the
+dispatcher (a hardware fault), it stays in the entry register, which stops
+the stream, and the job ends with INTERNAL. The flush then clears it. The
+dispatcher's checker asserts that such a micro-op is neither dropped nor
+queued and that it raises the error.
+
 Every unit takes one micro-op at a time through a valid/ready handshake and
 retires micro-ops in issue order with a one-cycle pulse that carries the tag.
 A unit keeps its busy flag high while anything in it would change at the next
@@ -178,10 +186,10 @@ different banks. It first places every pool resident. If that runs past the
 scratchpad, it places them again with the c1 coefficient limbs and the
 special-limb accumulators kept in the workspace, and, for a call that
 rescales, once more with the outputs that wait for the rescale kept there as
-well. The job ends with CAPACITY only when the last placement fails, or when
-the spilled limbs do not fit the workspace that is left behind the layer's
-own extents. The conversion tables share one slot when each of them fits an
-eighth of it.
+well. The pool sizes, the order of the walks and the rule for CAPACITY are
+specified in the interface document (section "Capacity"), and the plan
+follows them exactly. The walk keeps its slot counts three bits wider than a
+slot index, so even the largest pools (4,096 slots each) never wrap it.
 
 .. list-table::
    :header-rows: 1
@@ -219,9 +227,9 @@ region as destination and every load names it as source, so a load waits
 until every earlier store to that pool has retired, and the mover retires a
 store only after its last write response (see the design review).
 
-For example, the first rotation sum of the reduced-build test (N = 2^12, five
-Q limbs, three special limbs, two digits, two outputs of four rotations) needs
-65 of the 64 slots resident and 54 with spilling.
+The table packing is judged on the word counts of the conversion directory
+as they are read, not on the table rows, so no entry of an earlier job can
+change the decision.
 
 Flush
 -----
