@@ -29,8 +29,20 @@ typedef struct {
   int conj[MAX_ROT];
   int unit_weights;
   int bad_keydir;
+  int after;
   int seed;
   int built;
+
+  /* build parameters of the engine under test */
+  int lanes;
+  int banks;
+  int bank_rows;
+  int max_log_n;
+  int max_limbs;
+
+  /* input taken from the first output of an earlier case */
+  int chained;
+  int have_input;
 
   snk_ctx_t ctx;
   snk_rng_t rng;
@@ -104,6 +116,13 @@ int snk_model_new(int seed) {
     c->outputs = 1;
     for (int r = 0; r < MAX_ROT; r++) c->rot[r] = r;
     c->bad_keydir = -1;
+    c->after = -1;
+    c->ws_size = -1;
+    c->lanes = 64;
+    c->banks = 64;
+    c->bank_rows = 512;
+    c->max_log_n = 16;
+    c->max_limbs = 32;
     c->seed = seed;
     cases[h] = c;
     return h;
@@ -175,6 +194,12 @@ int snk_model_set(int h, const char *name, long long value) {
       {"rescale", NULL, &c->rescale},
       {"unit_weights", NULL, &c->unit_weights},
       {"bad_keydir", NULL, &c->bad_keydir},
+      {"after", NULL, &c->after},
+      {"lanes", NULL, &c->lanes},
+      {"banks", NULL, &c->banks},
+      {"bank_rows", NULL, &c->bank_rows},
+      {"max_log_n", NULL, &c->max_log_n},
+      {"max_limbs", NULL, &c->max_limbs},
   };
   for (size_t i = 0; i < sizeof(table) / sizeof(table[0]); i++) {
     if (strcmp(name, table[i].name)) continue;
@@ -196,6 +221,12 @@ int snk_model_set(int h, const char *name, long long value) {
   }
   fprintf(stderr, "snk_model: unknown parameter %s\n", name);
   return -1;
+}
+
+static int ilog2_exact(int x) {
+  int r = 0;
+  while ((1 << r) < x) r++;
+  return r;
 }
 
 /* Keys */
@@ -272,10 +303,13 @@ static int conv_setup(snk_case_t *c) {
       }
     }
   }
-  snk_pt_t pt;
-  snk_pt_encode(ctx, z, exp2(36.0), snk_scale_q16(36.0), l, 0, &pt);
-  snk_encrypt(ctx, &c->rng, &c->sk, &pt, &c->in);
-  snk_pt_free(&pt);
+  if (!c->have_input) {
+    snk_pt_t pt;
+    snk_pt_encode(ctx, z, exp2(36.0), snk_scale_q16(36.0), l, 0, &pt);
+    snk_encrypt(ctx, &c->rng, &c->sk, &pt, &c->in);
+    snk_pt_free(&pt);
+    c->have_input = 1;
+  }
 
   /* Weights U[g][r], scale q_l */
   int groups = cv->groups, m = cv->per_group;
@@ -334,10 +368,13 @@ static int rotsum_setup(snk_case_t *c) {
     double im = snk_rng_uniform(&c->rng, -1.0, 1.0);
     in[i] = snk_cplx(re, im);
   }
-  snk_pt_t pt;
-  snk_pt_encode(ctx, in, exp2(36.0), snk_scale_q16(36.0), l, 0, &pt);
-  snk_encrypt(ctx, &c->rng, &c->sk, &pt, &c->in);
-  snk_pt_free(&pt);
+  if (!c->have_input) {
+    snk_pt_t pt;
+    snk_pt_encode(ctx, in, exp2(36.0), snk_scale_q16(36.0), l, 0, &pt);
+    snk_encrypt(ctx, &c->rng, &c->sk, &pt, &c->in);
+    snk_pt_free(&pt);
+    c->have_input = 1;
+  }
 
   int special = O <= R;
   c->nweights = O * R;
@@ -408,7 +445,12 @@ static void layout(snk_case_t *c) {
   snk_image_t *im = &c->im;
   snk_image_init(im, (uint64_t)c->base);
   c->addr_desc = snk_image_reserve(im, 64);
-  c->addr_ctx = snk_image_context(im, ctx);
+  if (c->chained) {
+    const snk_case_t *prev = cases[c->after];
+    c->addr_ctx = prev->addr_ctx;
+  } else {
+    c->addr_ctx = snk_image_context(im, ctx);
+  }
 
   for (int i = 0; i < c->nkeys; i++) c->key_addr[i] = snk_image_key(im, ctx, &c->keys[i]);
   uint64_t *entry_key = (uint64_t *)calloc(c->ndir ? c->ndir : 1, sizeof(uint64_t));
@@ -427,7 +469,7 @@ static void layout(snk_case_t *c) {
   free(entry_key);
   free(entry_gal);
 
-  c->addr_in = snk_image_ct(im, ctx, &c->in);
+  c->addr_in = c->chained ? cases[c->after]->addr_out : snk_image_ct(im, ctx, &c->in);
   c->addr_weight = 0;
   for (int i = 0; i < c->nweights; i++) {
     uint64_t a = snk_image_pt(im, ctx, &c->weights[i]);
@@ -445,12 +487,149 @@ static void layout(snk_case_t *c) {
   put_desc(c);
 }
 
+/* Placeholder input at the case level, for a case that will never run */
+static void input_placeholder(snk_case_t *c) {
+  snk_cplx_t *z = slots_zero(c);
+  snk_pt_t pt;
+  snk_pt_encode(&c->ctx, z, exp2(36.0), snk_scale_q16(36.0), c->level, 0, &pt);
+  snk_encrypt(&c->ctx, &c->rng, &c->sk, &pt, &c->in);
+  snk_pt_free(&pt);
+  free(z);
+  c->have_input = 1;
+}
+
+/* Level of the output that the case writes, or would write */
+static int output_level(const snk_case_t *c) {
+  int out_level = c->op == 1 ? c->level - 2 : c->level - (c->rescale ? 1 : 0);
+  return out_level < 0 ? 0 : out_level;
+}
+
+/* Takes the ring, key and input of the earlier case named by "after" */
+static int chain(snk_case_t *c) {
+  snk_case_t *prev = get(c->after);
+  if (!prev || !prev->built || prev == c) {
+    fprintf(stderr, "snk_model: case named by after is not built\n");
+    return -1;
+  }
+  c->log_n = prev->log_n;
+  c->top = prev->top;
+  c->special = prev->special;
+  c->dnum = prev->dnum;
+  c->level = prev->status == SNK_OK ? prev->expect[0].level : output_level(prev);
+  c->chained = 1;
+  return 0;
+}
+
+/* The secret of a chained case is the earlier case's, drawn again from its seed */
+static void make_secret(snk_case_t *c) {
+  if (c->chained) {
+    snk_rng_t rng;
+    snk_rng_seed(&rng, (uint64_t)(uint32_t)cases[c->after]->seed);
+    snk_secret_gen(&c->ctx, &rng, &c->sk);
+    snk_ct_copy(&c->ctx, &c->in, &cases[c->after]->expect[0]);
+    c->have_input = cases[c->after]->status == SNK_OK;
+  } else {
+    snk_secret_gen(&c->ctx, &c->rng, &c->sk);
+  }
+}
+
+/* Whether any directory entry in [first, first + count) is keyed */
+static int keyed_entries(const snk_case_t *c, int first, int count) {
+  for (int i = first; i < first + count && i < c->ndir; i++) {
+    if (c->dir[i] != 1) return 1;
+  }
+  return 0;
+}
+
+/*
+ * CAPACITY rule, job by job. Returns the code, the workspace the job needs to run (its own
+ * part and the largest spill of any call), and the key-directory entry that ends the failing
+ * call's entries (0 when the job fails before its first call, ndir when no call fails).
+ */
+static int job_capacity(const snk_case_t *c, long long ws_size, long long *need, int *entry) {
+  snk_build_t build = {c->lanes, c->banks, c->bank_rows};
+  snk_plan_t plan;
+  snk_call_t call;
+  int status = SNK_OK;
+  *need = 0;
+  *entry = c->ndir;
+
+  if (c->op == 2) {
+    call.level = c->level;
+    call.rotations = c->rotations;
+    call.outputs = c->outputs;
+    call.unit = 0;
+    call.rescale = c->rescale;
+    call.keyed = keyed_entries(c, 0, c->ndir);
+    status = snk_capacity_call(&build, &c->ctx, &call, ws_size, &plan);
+    *need = plan.workspace;
+    return status;
+  }
+
+  const snk_conv_t *cv = &c->cv;
+  int l = c->level;
+  long long own = (long long)(cv->groups + 4) * (64 + 2ll * (l + 1) * (long long)snk_limb_bytes(&c->ctx));
+  long long largest = 0;
+  *need = own;
+  if (cv->groups > 64 || cv->per_group > 64 || own > ws_size) {
+    *entry = 0;
+    return SNK_ERR_CAPACITY;
+  }
+
+  /* The calls of the layer in order, with the directory entries each one reads */
+  int f2 = cv->kernel * cv->kernel;
+  int nsum = cv->depthwise ? 0 : 2 * ilog2_exact(cv->gap) + ilog2_exact(cv->t_in);
+  int replications = ilog2_exact(cv->copies_out);
+  int next = 0;
+#define SNK_CALL(lev, r, o, u, z, key, entries)                                        \
+  do {                                                                             \
+    call.level = (lev);                                                            \
+    call.rotations = (r);                                                          \
+    call.outputs = (o);                                                            \
+    call.unit = (u);                                                               \
+    call.rescale = (z);                                                            \
+    call.keyed = (key);                                                            \
+    int code_ = snk_capacity_call(&build, &c->ctx, &call, ws_size - own, &plan);   \
+    if (plan.workspace > largest) largest = plan.workspace;                        \
+    next += (entries);                                                             \
+    if (code_ && !status) {                                                        \
+      status = code_;                                                              \
+      *entry = next;                                                               \
+    }                                                                              \
+  } while (0)
+  SNK_CALL(l, f2, cv->groups, 0, 0, keyed_entries(c, next, f2), f2);
+  for (int g = 0; g < cv->groups; g++) {
+    for (int s = 0; s < nsum; s++) SNK_CALL(l, 2, 1, 1, s == nsum - 1, 1, 2);
+    if (nsum == 0) SNK_CALL(l, 1, 1, 1, 1, 0, 0);
+    SNK_CALL(l - 1, cv->per_group, 1, 0, 0, keyed_entries(c, next, cv->per_group), cv->per_group);
+  }
+  for (int e = 0; e < replications; e++) SNK_CALL(l - 1, 2, 1, 1, e == replications - 1, 1, 2);
+  if (replications == 0) SNK_CALL(l - 1, 1, 1, 1, 1, 0, 0);
+#undef SNK_CALL
+  *need = own + largest;
+  return status;
+}
+
+/* Room for every spilled pool, unless the test draws the size */
+static long long default_workspace(const snk_case_t *c, long long need) {
+  int many = c->op == 1 ? c->cv.groups : c->outputs;
+  if (many < 1) many = 1;
+  long long room = (long long)(many + 4) * 2 * (long long)snk_pt_bytes(&c->ctx, c->level, 1);
+  return room > need ? room : need;
+}
+
+/* Context checks of the sequencer against the build */
+static int context_fits_build(const snk_case_t *c) {
+  return c->log_n >= 12 && c->log_n <= c->max_log_n && c->top + 1 <= c->max_limbs;
+}
+
 int snk_model_build(int h) {
   snk_case_t *c = get(h);
   if (!c || c->built) return -1;
+  if (c->after >= 0 && chain(c)) return -1;
   if (c->level < 0) c->level = c->top;
   if (c->log_n < 7 || c->level > c->top || (c->op != 1 && c->op != 2) || (c->base & 63) ||
-      (c->ws_size & 63)) {
+      (c->ws_size > 0 && (c->ws_size & 63))) {
     fprintf(stderr, "snk_model: case parameters out of range\n");
     return -1;
   }
@@ -461,18 +640,21 @@ int snk_model_build(int h) {
   c->built = 1;
   snk_ctx_t *ctx = &c->ctx;
   snk_rng_seed(&c->rng, (uint64_t)(uint32_t)c->seed);
-  snk_secret_gen(ctx, &c->rng, &c->sk);
-  int l = c->level;
+  if (c->chained && cases[c->after]->status != SNK_OK) {
+    snk_secret_gen(ctx, &c->rng, &c->sk);
+  } else {
+    make_secret(c);
+  }
+  int desc_ok = context_fits_build(c);
 
   if (c->op == 1) {
-    if (snk_conv_derive(&c->cv, ctx->slots)) {
-      fprintf(stderr, "snk_model: layer geometry not supported\n");
-      return -1;
+    if (snk_conv_derive(&c->cv, ctx->slots)) desc_ok = 0;
+    if (desc_ok) {
+      c->ndir = snk_conv_keydir(ctx, &c->cv, NULL, 0);
+      c->dir = (uint32_t *)malloc(sizeof(uint32_t) * c->ndir);
+      snk_conv_keydir(ctx, &c->cv, c->dir, c->ndir);
+      conv_setup(c);
     }
-    c->ndir = snk_conv_keydir(ctx, &c->cv, NULL, 0);
-    c->dir = (uint32_t *)malloc(sizeof(uint32_t) * c->ndir);
-    snk_conv_keydir(ctx, &c->cv, c->dir, c->ndir);
-    conv_setup(c);
     c->nout = 1;
   } else {
     if (c->rotations < 1 || c->rotations > MAX_ROT || c->outputs < 1 || c->outputs > 64) {
@@ -488,14 +670,28 @@ int snk_model_build(int h) {
       fprintf(stderr, "snk_model: bad_keydir must name a keyed entry of a rotation sum\n");
       return -1;
     }
-    rotsum_setup(c);
+    if (desc_ok) rotsum_setup(c);
     c->nout = c->outputs;
   }
+  if (!c->have_input) input_placeholder(c);
   make_keys(c);
+
+  /* Workspace: the default leaves room; a drawn size can be exactly the need or a beat short */
+  long long need = 0;
+  int failed_entry = c->ndir;
+  int level_ok = c->op == 1 ? c->level >= 2 : !(c->rescale && c->level == 0);
+  if (desc_ok && level_ok) job_capacity(c, 1ll << 62, &need, &failed_entry);
+  if (c->ws_size == -1) c->ws_size = default_workspace(c, need);
+  if (c->ws_size == -2) c->ws_size = need;
+  if (c->ws_size == -3) c->ws_size = need >= 64 ? need - 64 : 0;
+  int capacity = SNK_OK;
+  if (desc_ok && level_ok) capacity = job_capacity(c, c->ws_size, &need, &failed_entry);
 
   /* Run the model */
   c->expect = (snk_ct_t *)calloc(c->nout, sizeof(snk_ct_t));
-  if (c->op == 1) {
+  if (!desc_ok) {
+    c->status = SNK_ERR_DESC;
+  } else if (c->op == 1) {
     const snk_pt_t **w = (const snk_pt_t **)malloc(sizeof(snk_pt_t *) * c->nweights);
     const snk_pt_t **m = (const snk_pt_t **)malloc(sizeof(snk_pt_t *) * c->nmasks);
     for (int i = 0; i < c->nweights; i++) w[i] = &c->weights[i];
@@ -511,11 +707,18 @@ int snk_model_build(int h) {
     free(w);
   }
   int have_output = c->status == SNK_OK;
-  if (c->bad_keydir >= 0 && c->bad_keydir < c->ndir && c->status == SNK_OK) c->status = SNK_ERR_KEYDIR;
 
-  int out_level = c->op == 1 ? l - 2 : l - (c->rescale ? 1 : 0);
-  if (out_level < 0) out_level = 0;
-  c->out_bytes = snk_ct_bytes(ctx, out_level);
+  /* LEVEL, then KEYDIR and CAPACITY in the order of the calls that find them */
+  if (c->status == SNK_OK) {
+    int bad_entry = c->bad_keydir >= 0 && c->bad_keydir < c->ndir ? c->bad_keydir : c->ndir;
+    if (capacity != SNK_OK && bad_entry >= failed_entry) {
+      c->status = SNK_ERR_CAPACITY;
+    } else if (bad_entry < c->ndir) {
+      c->status = SNK_ERR_KEYDIR;
+    }
+  }
+
+  c->out_bytes = snk_ct_bytes(ctx, output_level(c));
   c->expect_bytes = (uint8_t **)calloc(c->nout, sizeof(uint8_t *));
   c->actual = (uint8_t **)calloc(c->nout, sizeof(uint8_t *));
   for (int o = 0; o < c->nout; o++) {
@@ -529,10 +732,6 @@ int snk_model_build(int h) {
     c->expect = NULL;
   }
 
-  if (c->ws_size == 0) {
-    int many = c->op == 1 ? c->cv.groups : c->outputs;
-    c->ws_size = (long long)(many + 4) * 2 * snk_pt_bytes(ctx, l, 1);
-  }
   layout(c);
   return 0;
 }
@@ -702,7 +901,7 @@ static int decode_actual(snk_case_t *c, int out, snk_cplx_t *z) {
 
 double snk_model_decode_error(int h, int out, int max) {
   snk_case_t *c = get(h);
-  if (!c || !c->built || out < 0 || out >= c->nout) return -1.0;
+  if (!c || !c->built || out < 0 || out >= c->nout || c->chained) return -1.0;
   int n = c->ctx.slots;
   snk_cplx_t *z = (snk_cplx_t *)malloc(sizeof(snk_cplx_t) * n);
   if (decode_actual(c, out, z)) {

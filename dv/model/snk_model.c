@@ -862,3 +862,86 @@ int snk_conv_run(const snk_ctx_t *ctx, const snk_conv_t *cv, const snk_ct_t *in,
   *out = z;
   return SNK_OK;
 }
+
+/* Capacity of one call: the placements of the interface specification, section "Capacity" */
+
+static int round_to_bank(int slots, int bank) {
+  return (slots + bank - 1) / bank * bank;
+}
+
+static int table_words(int sources, int targets) {
+  int words = sources + targets * (sources + 1);
+  return (words + 127) / 128 * 128;
+}
+
+static int spilled_placement(const snk_call_t *call, int bank, int n, int digits, int tables,
+                             int ring, int weights, int inner, int moddown, int alpha, int special,
+                             int spill_outputs) {
+  int outputs = call->rescale ? (spill_outputs ? 1 : 2 * call->outputs * n) : 0;
+  int total = 2 + outputs;
+  int last_source = total - 1;
+  int accumulators = 2 * inner > special ? 2 * inner : special;
+  total += n + n + tables + 2 * ring + weights + 2 * inner + 2 + moddown + alpha + accumulators;
+  if (total / bank == last_source / bank) total = round_to_bank(total, bank);
+  total = round_to_bank(total + 1, bank);
+  return total + 2 * digits + 2 + (call->rescale ? 1 : 0);
+}
+
+int snk_capacity_call(const snk_build_t *build, const snk_ctx_t *ctx, const snk_call_t *call,
+                      long long ws_left, snk_plan_t *plan) {
+  int rows = ctx->n / build->lanes;
+  int bank = rows > build->bank_rows ? 1 : build->bank_rows / rows;
+  int n = call->level + 1;
+  int alpha = ctx->alpha;
+  int digits = (n + alpha - 1) / alpha;
+  int after = call->outputs > call->rotations;
+  int inner = after ? call->rotations : call->outputs;
+  int ring = 2 * digits + ((!after && !call->unit) ? call->outputs : 0);
+  int weights = (after || call->unit) ? 0 : 4;
+  int moddown = after ? 2 * inner : 0;
+  int stage = call->rescale ? 1 : 0;
+  int table_limit = ctx->n / 8;
+  int tables = 1;
+
+  memset(plan, 0, sizeof(*plan));
+  plan->slots = (int)((long long)build->banks * build->bank_rows / rows);
+  plan->bank_slots = bank;
+
+  /* Conversion tables share one slot when each fits an eighth of it */
+  for (int d = 0; d < ctx->dnum; d++) {
+    if (d * alpha >= n) continue;
+    int sources = ((d + 1) * alpha < n ? (d + 1) * alpha : n) - d * alpha;
+    if (table_words(sources, n - sources + ctx->special) > table_limit) tables = 6;
+  }
+  if (table_words(ctx->special, n) > table_limit) tables = 6;
+  if (call->level > 0 && table_words(1, call->level) > table_limit) tables = 6;
+
+  if (ring > 12) return SNK_ERR_CAPACITY;
+
+  /* Resident */
+  int total = 2 + n + n + tables + 2 * ring + weights + 4 * inner +
+              (call->rescale ? 2 * call->outputs * n : 0) + 2 + moddown;
+  total = round_to_bank(total, bank);
+  total += n + 2 * digits + 2 * inner * ctx->special + 2 + stage;
+  total = round_to_bank(total, bank) + 1;
+  plan->resident = total;
+  if (total <= plan->slots) return SNK_OK;
+  if (!call->keyed) return SNK_ERR_CAPACITY;
+
+  /* Spilled, then with the outputs spilled as well */
+  int spill_outputs = 0;
+  plan->spilled = spilled_placement(call, bank, n, digits, tables, ring, weights, inner, moddown,
+                                    alpha, ctx->special, 0);
+  int fits = plan->spilled <= plan->slots;
+  if (!fits && call->rescale) {
+    spill_outputs = 1;
+    plan->spilled_outputs = spilled_placement(call, bank, n, digits, tables, ring, weights, inner,
+                                              moddown, alpha, ctx->special, 1);
+    fits = plan->spilled_outputs <= plan->slots;
+  }
+  if (!fits) return SNK_ERR_CAPACITY;
+
+  long long limbs = n + 2ll * inner * ctx->special + (spill_outputs ? 2ll * call->outputs * n : 0);
+  plan->workspace = limbs * (long long)ctx->n * 9 / 2;
+  return plan->workspace > ws_left ? SNK_ERR_CAPACITY : SNK_OK;
+}

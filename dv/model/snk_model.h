@@ -194,6 +194,36 @@ int snk_conv_run(const snk_ctx_t *ctx, const snk_conv_t *cv, const snk_ct_t *in,
                  const snk_pt_t *const *weights, const snk_pt_t *const *masks,
                  snk_key_lookup_fn lookup, void *user, snk_ct_t *out);
 
+/* Build parameters of the engine that the CAPACITY rule reads */
+typedef struct {
+  int lanes;
+  int banks;
+  int bank_rows;
+} snk_build_t;
+
+/* One hoisted rotation sum of a job, as the CAPACITY rule sees it */
+typedef struct {
+  int level;
+  int rotations;
+  int outputs;
+  int unit;
+  int rescale;
+  int keyed;
+} snk_call_t;
+
+/* Slots of each placement tried (0 when not tried) and the workspace bytes of its spills */
+typedef struct {
+  int slots;
+  int bank_slots;
+  int resident;
+  int spilled;
+  int spilled_outputs;
+  long long workspace;
+} snk_plan_t;
+
+int snk_capacity_call(const snk_build_t *build, const snk_ctx_t *ctx, const snk_call_t *call,
+                      long long ws_left, snk_plan_t *plan);
+
 /* CKKS host side: PRNG, encoding, keys, encryption */
 typedef struct {
   uint64_t s[4];

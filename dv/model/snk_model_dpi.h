@@ -50,7 +50,8 @@ void snk_model_free(int h);
  *   dnum          key-switch digits (2)
  *   level         level of the input ciphertext (top)
  *   base          device address of image byte 0 (0x1000_0000), 64-byte aligned
- *   ws_size       workspace bytes (0 = the model's default)
+ *   ws_size       workspace bytes, or -1 (default) for room for every spill, -2 for
+ *                 exactly what the job needs, -3 for one beat less than that
  *   irq           descriptor IRQ flag (1)
  *   tag           descriptor tag (0x5A5A0001)
  *   CONV:   height width channels_in channels_out gap kernel stride depthwise
@@ -60,6 +61,11 @@ void snk_model_free(int h);
  *           conj0..conj63 1 makes entry r a conjugation instead
  *           unit_weights  1 encodes every W[o][r] as the constant 1
  *   Faults: bad_keydir    entry index whose Galois element is corrupted (-1)
+ *   after         handle of an earlier built case (-1). Its first output is this case's
+ *                 input, and its ring, secret and context object are shared; log_n, top,
+ *                 special, dnum and level follow it.
+ *   Build of the engine, for the DESC and CAPACITY predictions: lanes banks bank_rows
+ *   max_log_n max_limbs (defaults 64 64 512 16 32, the full build)
  */
 int snk_model_set(int h, const char *name, long long value);
 
@@ -84,7 +90,10 @@ long long snk_model_addr(int h, const char *name);
 /* One beat of the image at a byte offset from "base". */
 void snk_model_image_beat(int h, long long offset, uint32_t *beat);
 
-/* Completion code the engine must report (0 NONE, 4 LEVEL, 5 KEYDIR, ...). */
+/*
+ * Completion code the engine must report (0 NONE, 1 DESC, 3 CAPACITY, 4 LEVEL, 5 KEYDIR).
+ * A case chained to one that fails is never started, and its code here is not used.
+ */
 int snk_model_expect_status(int h);
 
 /* Level and log2 scale (Q16.32) of the output, as in the completion record. */

@@ -486,10 +486,17 @@ static void check_convs(void) {
          "height", "width", "channels_in", "channels_out", "gap", "kernel", "stride", "depthwise");
   }
   {
-    long long values_[] = {1, 12, 5, 3, 3, 8, 8, 16, 16, 2, 3, 1, 0};
+    long long values_[] = {1, 12, 5, 6, 1, 8, 8, 16, 16, 2, 3, 1, 0};
     CASE("conv 8x8x16 gap 2 to 8x8x16 k3 s1", 31, 1e-4, 0, "op", "log_n", "top", "special",
          "dnum", "height", "width", "channels_in", "channels_out", "gap", "kernel", "stride",
          "depthwise");
+  }
+  {
+    /* Eight groups before ModDown with three digits need a key ring of 14 entries */
+    long long values_[] = {1, 12, 5, 3, 3, 8, 8, 16, 16, 2, 3, 1, 0};
+    CASE("conv 8x8x16 gap 2 k3 s1 in three digits", 31, 1, SNK_ERR_CAPACITY, "op", "log_n", "top",
+         "special", "dnum", "height", "width", "channels_in", "channels_out", "gap", "kernel",
+         "stride", "depthwise");
   }
   {
     long long values_[] = {1, 12, 5, 3, 3, 8, 8, 4, 16, 2, 5, 2, 0};
@@ -519,6 +526,59 @@ static void check_convs(void) {
     long long values_[] = {1, 12, 5, 3, 3, 7};
     CASE("conv key directory fault", 37, 1, 5, "op", "log_n", "top", "special", "dnum",
          "bad_keydir");
+  }
+}
+
+/* The worked examples of the interface specification, section "Capacity" */
+static void check_capacity(void) {
+  snk_ctx_t ctx;
+  snk_plan_t plan;
+  snk_build_t full = {64, 64, 512};
+  snk_build_t reduced = {8, 8, 4096};
+  snk_call_t wide = {31, 3, 2, 0, 1, 1};
+  snk_call_t small = {4, 4, 2, 0, 0, 1};
+  int status;
+
+  snk_ctx_init(&ctx, 12, 31, 12, 3);
+  status = snk_capacity_call(&full, &ctx, &wide, 0, &plan);
+  check(status == SNK_OK && plan.slots == 512 && plan.bank_slots == 8 && plan.resident == 329 &&
+            plan.workspace == 0,
+        "capacity: 32 limbs on the full build run resident in 329 of 512 slots");
+  status = snk_capacity_call(&reduced, &ctx, &wide, 1ll << 40, &plan);
+  check(status == SNK_ERR_CAPACITY && plan.slots == 64 && plan.resident == 329 &&
+            plan.spilled == 257 && plan.spilled_outputs == 129,
+        "capacity: 32 limbs on the reduced build take 329, 257 and 129 slots and fail");
+  snk_ctx_free(&ctx);
+
+  snk_ctx_init(&ctx, 12, 4, 3, 2);
+  status = snk_capacity_call(&reduced, &ctx, &small, 313344, &plan);
+  check(status == SNK_OK && plan.resident == 65 && plan.spilled == 54 && plan.workspace == 313344,
+        "capacity: 5 limbs on the reduced build spill 17 limbs into 313,344 bytes");
+  status = snk_capacity_call(&reduced, &ctx, &small, 313344 - 64, &plan);
+  check(status == SNK_ERR_CAPACITY, "capacity: one beat less of workspace fails");
+  small.keyed = 0;
+  status = snk_capacity_call(&reduced, &ctx, &small, 1ll << 40, &plan);
+  check(status == SNK_ERR_CAPACITY, "capacity: a call with no key does not spill");
+  snk_ctx_free(&ctx);
+
+  /* The same through the test cases, with the build's parameters */
+  {
+    long long values_[] = {2, 12, 31, 12, 3, 3, 2, 1, 8, 8, 4096, 12, 32};
+    CASE("capacity: 32 limbs on the reduced build", 40, 1, SNK_ERR_CAPACITY, "op", "log_n", "top",
+         "special", "dnum", "rotations", "outputs", "rescale", "lanes", "banks", "bank_rows",
+         "max_log_n", "max_limbs");
+  }
+  {
+    long long values_[] = {2, 12, 4, 3, 2, 4, 2, 8, 8, 4096, 12, -3};
+    CASE("capacity: 5 limbs spilled with a beat too little workspace", 41, 1, SNK_ERR_CAPACITY,
+         "op", "log_n", "top", "special", "dnum", "rotations", "outputs", "lanes", "banks",
+         "bank_rows", "max_log_n", "ws_size");
+  }
+  {
+    long long values_[] = {2, 12, 4, 3, 2, 4, 2, 8, 8, 4096, 12, -2};
+    CASE("capacity: 5 limbs spilled with exactly the workspace", 41, 1e-4, SNK_OK, "op", "log_n",
+         "top", "special", "dnum", "rotations", "outputs", "lanes", "banks", "bank_rows",
+         "max_log_n", "ws_size");
   }
 }
 
@@ -627,6 +687,7 @@ int main(int argc, char **argv) {
   check_rotations();
   check_rotsums();
   check_convs();
+  check_capacity();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
