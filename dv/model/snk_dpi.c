@@ -736,6 +736,40 @@ int snk_model_build(int h) {
   return 0;
 }
 
+int snk_model_predict(int h) {
+  snk_case_t *c = get(h);
+  if (!c || c->built) return -1;
+  snk_case_t t = *c;
+  int status = SNK_OK;
+  if (t.level < 0) t.level = t.top;
+  if (snk_ctx_init(&t.ctx, t.log_n, t.top, t.special, t.dnum)) return SNK_ERR_DESC;
+  if (!context_fits_build(&t)) status = SNK_ERR_DESC;
+  if (t.op == 1) {
+    if (snk_conv_derive(&t.cv, t.ctx.slots)) status = SNK_ERR_DESC;
+    if (status == SNK_OK) {
+      t.ndir = snk_conv_keydir(&t.ctx, &t.cv, NULL, 0);
+      t.dir = (uint32_t *)malloc(sizeof(uint32_t) * t.ndir);
+      snk_conv_keydir(&t.ctx, &t.cv, t.dir, t.ndir);
+    }
+    if (status == SNK_OK && t.level < 2) status = SNK_ERR_LEVEL;
+  } else {
+    t.ndir = t.rotations < MAX_ROT ? t.rotations : MAX_ROT;
+    t.dir = (uint32_t *)malloc(sizeof(uint32_t) * (t.ndir ? t.ndir : 1));
+    for (int r = 0; r < t.ndir; r++) {
+      t.dir[r] = t.conj[r] ? snk_galois_conj(&t.ctx) : snk_galois_rot(&t.ctx, t.rot[r]);
+    }
+    if (t.rescale && t.level == 0) status = SNK_ERR_LEVEL;
+  }
+  if (status == SNK_OK) {
+    long long need;
+    int entry;
+    status = job_capacity(&t, t.ws_size < 0 ? 1ll << 62 : t.ws_size, &need, &entry);
+  }
+  free(t.dir);
+  snk_ctx_free(&t.ctx);
+  return status;
+}
+
 long long snk_model_image_size(int h) {
   snk_case_t *c = get(h);
   return c && c->built ? (long long)c->im.size : 0;

@@ -18,6 +18,7 @@ extern "C" {
  *   import "DPI-C" function void     snk_model_free(input int h);
  *   import "DPI-C" function int      snk_model_set(input int h, input string name, input longint value);
  *   import "DPI-C" function int      snk_model_build(input int h);
+ *   import "DPI-C" function int      snk_model_predict(input int h);
  *   import "DPI-C" function longint  snk_model_image_size(input int h);
  *   import "DPI-C" function longint  snk_model_addr(input int h, input string name);
  *   import "DPI-C" function void     snk_model_image_beat(input int h, input longint offset, output bit [511:0] beat);
@@ -75,6 +76,13 @@ int snk_model_set(int h, const char *name, long long value);
  * outside what the model supports (a message is printed).
  */
 int snk_model_build(int h);
+
+/*
+ * Completion code of the case from its parameters alone (DESC, LEVEL, CAPACITY or NONE), with
+ * a drawn workspace (-1, -2, -3) taken as enough and "after" ignored, so set the level. The case
+ * stays unbuilt. Tests use it to weight their draws toward jobs that complete.
+ */
+int snk_model_predict(int h);
 
 /* Bytes in the image, a multiple of 64, starting at the "base" address. */
 long long snk_model_image_size(int h);

@@ -90,6 +90,8 @@ module snk_axi_mem
   int unsigned aw_stall = 0;
   int unsigned w_stall = 0;
   int unsigned b_stall = 0;
+  int unsigned read_jitter = 0;
+  int unsigned write_jitter = 0;
   bit check_drain = 1'b1;
   bit check_ready = 1'b1;
   error_range_t error_ranges[$];
@@ -140,6 +142,17 @@ module snk_axi_mem
     aw_stall = aw;
     w_stall = w;
     b_stall = b;
+  endfunction
+
+  // Extra latency drawn per burst. Bursts still complete in order on each channel, but read
+  // data and write responses then interleave differently from run to run.
+  function automatic void set_jitter(input int unsigned read_cycles, input int unsigned write_cycles);
+    read_jitter = read_cycles;
+    write_jitter = write_cycles;
+  endfunction
+
+  function automatic int unsigned extra_latency(input int unsigned jitter);
+    return (jitter == 0) ? 0 : random_source.range(0, jitter);
   endfunction
 
   function automatic void set_full_bandwidth(input int unsigned read_cycles);
@@ -327,7 +340,7 @@ module snk_axi_mem
         burst.addr = araddr;
         burst.beats = arlen + 1;
         burst.resp = range_resp(araddr, arlen + 1, 1'b1);
-        burst.due = cycle + read_latency;
+        burst.due = cycle + read_latency + extra_latency(read_jitter);
         burst.before_reset = manager_in_reset;
         read_queue.push_back(burst);
         read_bursts++;
@@ -412,7 +425,7 @@ module snk_axi_mem
         write_beat++;
         if (write_beat == aw_queue[0].beats) begin
           burst = aw_queue.pop_front();
-          burst.due = cycle + write_latency;
+          burst.due = cycle + write_latency + extra_latency(write_jitter);
           b_queue.push_back(burst);
           write_beat = 0;
         end

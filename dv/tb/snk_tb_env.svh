@@ -251,9 +251,18 @@
   endtask
 
   // Reference-model jobs
+  // Every case knows the build, so the model predicts DESC and CAPACITY as this engine must
   function automatic int new_case(input int unsigned seed);
     int handle = snk_model_new(int'(seed));
-    if (handle < 0) fail("tb", "reference model refused a new case");
+    if (handle < 0) begin
+      fail("tb", "reference model refused a new case");
+      return handle;
+    end
+    case_set(handle, "lanes", LANES);
+    case_set(handle, "banks", BANKS);
+    case_set(handle, "bank_rows", BANK_ROWS);
+    case_set(handle, "max_log_n", MAX_LOG_N);
+    case_set(handle, "max_limbs", MAX_LIMBS);
     return handle;
   endfunction
 
@@ -389,6 +398,77 @@
                              snk_model_expect_scale(job.handle)));
       void'(check_outputs(job));
     end
+  endtask
+
+  function automatic bit job_irq(input job_t job);
+    snk_desc desc = new();
+    desc.load(job.desc);
+    return (desc.get("DESC_FLAGS", 1) & constant("FLAG_IRQ")) != 0;
+  endfunction
+
+  // Records of jobs posted together, in ring order, each checked against the model. The first
+  // job that ends with an error halts the engine. The jobs fetched behind it must be cancelled,
+  // and those not yet fetched stay in the ring with no record. The test then drops them and
+  // clears the error. Callers enable both interrupts.
+  task automatic finish_jobs(input job_t jobs[$], input longint unsigned limit);
+    record_t record;
+    int unsigned head;
+    int unsigned index;
+    int unsigned code = constant("ERR_NONE");
+    bit done_expected = 0;
+    int stopped = -1;
+
+    foreach (jobs[i]) begin
+      finish_job(jobs[i], limit, record);
+      note("tb", $sformatf("job %0d took %0d cycles", i, record.cycles));
+      done_expected |= job_irq(jobs[i]);
+      if (record.status != constant("ERR_NONE") ||
+          snk_model_expect_status(jobs[i].handle) != constant("ERR_NONE")) begin
+        stopped = i;
+        code = record.status;
+        expect_quiet("tb");
+        break;
+      end
+    end
+    if (stopped < 0) begin
+      if (done_expected) begin
+        wait_irq(200);
+        service_irq(host.field_value("IRQ.DONE", 1));
+      end
+      return;
+    end
+
+    // Cancelled behind the failure, or never fetched
+    wait_status("STATUS.HALTED", 1, 20_000);
+    host.read_reg("RING_HEAD", head);
+    host.read_reg("CPL_INDEX", index);
+    if (index != head) fail("tb", $sformatf("halted with RING_HEAD %0d and CPL_INDEX %0d", head, index));
+    for (int i = stopped + 1; i < jobs.size(); i++) begin
+      if (jobs[i].ring_index == head) begin
+        for (int j = i; j < jobs.size(); j++) begin
+          if (snk_tb_mem_byte(RecordBase + 64 * jobs[j].ring_index + constant("REC_VALID")) != 0)
+            fail("tb", $sformatf("job %0d was never fetched but has a record", j));
+        end
+        note("tb", $sformatf("jobs %0d to %0d stay in the ring", i, jobs.size() - 1));
+        break;
+      end
+      wait_record(record, 10);
+      if (record.tag != jobs[i].tag || record.status != constant("ERR_CANCELLED"))
+        fail("tb", $sformatf("job %0d behind the failure: %s, expected tag %h cancelled", i,
+                             record_text(record), jobs[i].tag));
+      if (record.cycles != 0 || record.level != 0 || record.scale != 0)
+        fail("tb", $sformatf("cancelled job %0d carries results", i));
+      done_expected |= job_irq(jobs[i]);
+    end
+    expect_halted(code);
+    wait_irq(200);
+    service_irq(host.field_value("IRQ.ERROR", 1) | (done_expected ? host.field_value("IRQ.DONE", 1) : 0));
+
+    // Drop what is left in the ring and resume
+    host.write_reg("RING_TAIL", head);
+    ring_tail = head;
+    clear_error();
+    host.expect_reg("STATUS", host.field_value("STATUS.HALTED", 1) | host.field_value("STATUS.ERROR", '1), 0);
   endtask
 
   // Test end

@@ -21,6 +21,7 @@ package snk_tb_pkg;
   import "DPI-C" function void snk_model_free(input int h);
   import "DPI-C" function int snk_model_set(input int h, input string name, input longint value);
   import "DPI-C" function int snk_model_build(input int h);
+  import "DPI-C" function int snk_model_predict(input int h);
   import "DPI-C" function longint snk_model_image_size(input int h);
   import "DPI-C" function longint snk_model_addr(input int h, input string name);
   import "DPI-C" function int snk_model_expect_status(input int h);

@@ -1,8 +1,8 @@
 // Rotation sums at N = 2^12 on every limb of the build, and a final digit of one limb
 
   task automatic test_all_limbs();
-    record_t record;
-    job_t jobs[2];
+    job_t jobs[$];
+    job_t job;
     int handle;
     int unsigned slots = (1 << 12) / 2;
     int unsigned top = MAX_LIMBS - 1;
@@ -14,7 +14,7 @@
     mem.set_stalls(random.range(0, 20), random.range(0, 20), random.range(0, 20), random.range(0, 20),
                    random.range(0, 20));
     ring_setup(4);
-    host.write_reg("IRQ_ENABLE", host.field_value("IRQ.DONE", 1));
+    host.write_reg("IRQ_ENABLE", host.field_value("IRQ.DONE", 1) | host.field_value("IRQ.ERROR", 1));
 
     // Every limb, three digits of which the last is one limb short (32 limbs: 11, 11 and 10),
     // rotation by 0, by slots minus 1 and conjugation, O <= R, and a rescale off the top level
@@ -25,7 +25,8 @@
     case_set(handle, "conj2", 1);
     case_set(handle, "rescale", 1);
     case_set(handle, "tag", 32'ha11d_0001);
-    if (!load_case(handle, CaseBase, jobs[0])) return;
+    if (!load_case(handle, CaseBase, job)) return;
+    jobs.push_back(job);
 
     // Seven limbs in four digits of 2, 2, 2 and 1, O > R
     handle = new_case(seed_value * 17 + 2);
@@ -33,17 +34,14 @@
     case_set(handle, "rot0", random.range(1, slots - 1));
     case_set(handle, "conj1", 1);
     case_set(handle, "tag", 32'ha11d_0002);
-    if (!load_case(handle, CaseBase + CaseSpacing, jobs[1])) return;
+    if (!load_case(handle, CaseBase + CaseSpacing, job)) return;
+    jobs.push_back(job);
 
     foreach (jobs[i]) poison_outputs(jobs[i]);
     foreach (jobs[i]) post_job(jobs[i]);
     set_enable(1);
     doorbell();
-    foreach (jobs[i]) begin
-      finish_job(jobs[i], 6_000_000, record);
-      note("test_all_limbs", $sformatf("job %0d took %0d cycles", i, record.cycles));
-    end
-    wait_irq(200);
-    service_irq(host.field_value("IRQ.DONE", 1));
+    // On a build whose scratchpad cannot hold every limb the model expects CAPACITY
+    finish_jobs(jobs, 6_000_000);
     foreach (jobs[i]) snk_model_free(jobs[i].handle);
   endtask
