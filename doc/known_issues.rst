@@ -26,10 +26,6 @@ Failing tests
        alone (``+accuracy``, not in the test list, about 30 minutes) completes
        with its micro-op results matching the model. That run does not
        exercise the mover, the NTT, the lanes or the scoreboard.
-   * - top-red-all_limbs
-     - 32 limbs at N = 2^12 do not fit the reduced build's scratchpad even
-       with spilling, so the job ends with CAPACITY where the model expects
-       success. The full build runs the same case (top-all_limbs).
 
 Targets
 -------

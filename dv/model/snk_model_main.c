@@ -529,6 +529,23 @@ static void check_convs(void) {
   }
 }
 
+/* Code that a case would end with, from its parameters alone */
+static int predict_case(const char *const *names, const long long *values, int count) {
+  int h = snk_model_new(1);
+  for (int i = 0; i < count; i++) snk_model_set(h, names[i], values[i]);
+  int code = snk_model_predict(h);
+  snk_model_free(h);
+  return code;
+}
+
+#define PREDICT(what, status, ...)                                                        \
+  do {                                                                                   \
+    const char *names_[] = {__VA_ARGS__};                                                \
+    check(predict_case(names_, values_, (int)(sizeof(names_) / sizeof(names_[0]))) ==    \
+              (status),                                                                  \
+          what);                                                                         \
+  } while (0)
+
 /* The worked examples of the interface specification, section "Capacity" */
 static void check_capacity(void) {
   snk_ctx_t ctx;
@@ -579,7 +596,63 @@ static void check_capacity(void) {
     CASE("capacity: 5 limbs spilled with exactly the workspace", 41, 1e-4, SNK_OK, "op", "log_n",
          "top", "special", "dnum", "rotations", "outputs", "lanes", "banks", "bank_rows",
          "max_log_n", "ws_size");
+    PREDICT("prediction: 5 limbs spilled", SNK_OK, "op", "log_n", "top", "special", "dnum",
+            "rotations", "outputs", "lanes", "banks", "bank_rows", "max_log_n", "ws_size");
   }
+  {
+    long long values_[] = {2, 12, 31, 12, 3, 3, 2, 1, 8, 8, 4096, 12, 32};
+    PREDICT("prediction: 32 limbs on the reduced build", SNK_ERR_CAPACITY, "op", "log_n", "top",
+            "special", "dnum", "rotations", "outputs", "rescale", "lanes", "banks", "bank_rows",
+            "max_log_n", "max_limbs");
+  }
+  {
+    long long values_[] = {1, 12, 5, 3, 3, 8, 8, 16, 16, 2, 3, 1, 0};
+    PREDICT("prediction: eight groups in three digits", SNK_ERR_CAPACITY, "op", "log_n", "top",
+            "special", "dnum", "height", "width", "channels_in", "channels_out", "gap", "kernel",
+            "stride", "depthwise");
+  }
+  {
+    long long values_[] = {1, 12, 5, 3, 3, 1};
+    PREDICT("prediction: conv at level 1", SNK_ERR_LEVEL, "op", "log_n", "top", "special", "dnum",
+            "level");
+  }
+  {
+    long long values_[] = {1, 12, 3, 2, 2, 4, 4, 4, 8, 2, 3, 2, 0};
+    PREDICT("prediction: gap 2 over 4 channels fits", SNK_OK, "op", "log_n", "top", "special",
+            "dnum", "height", "width", "channels_in", "channels_out", "gap", "kernel", "stride",
+            "depthwise");
+  }
+  {
+    long long values_[] = {1, 12, 3, 2, 2, 4, 4, 2, 8, 2, 3, 2, 0};
+    PREDICT("prediction: gap 2 over 2 channels is DESC", SNK_ERR_DESC, "op", "log_n", "top",
+            "special", "dnum", "height", "width", "channels_in", "channels_out", "gap", "kernel",
+            "stride", "depthwise");
+    CASE("DESC: gap 2 over 2 channels", 42, 1, SNK_ERR_DESC, "op", "log_n", "top", "special",
+         "dnum", "height", "width", "channels_in", "channels_out", "gap", "kernel", "stride",
+         "depthwise");
+  }
+}
+
+/* A case that reads an earlier case's output shares its context and starts at its level */
+static void check_chain(void) {
+  const char *names[] = {"op", "top", "special", "dnum", "rotations", "outputs", "rescale"};
+  long long first_values[] = {2, 4, 3, 2, 2, 1, 1};
+  int first = snk_model_new(50);
+  for (int i = 0; i < 7; i++) snk_model_set(first, names[i], first_values[i]);
+  int built = snk_model_build(first) == 0;
+  int second = snk_model_new(51);
+  snk_model_set(second, "after", first);
+  snk_model_set(second, "height", 4);
+  snk_model_set(second, "width", 4);
+  built &= snk_model_build(second) == 0;
+  check(built && snk_model_expect_status(first) == SNK_OK &&
+            snk_model_expect_status(second) == SNK_OK &&
+            snk_model_addr(second, "ct_in") == snk_model_addr(first, "ct_out") &&
+            snk_model_addr(second, "ctx") == snk_model_addr(first, "ctx") &&
+            snk_model_expect_level(first) == 3 && snk_model_expect_level(second) == 1,
+        "chain: a layer reads a rotation sum's output at level 3");
+  snk_model_free(second);
+  snk_model_free(first);
 }
 
 /* The accuracy layer; the decoded output goes to a file for the NumPy check */
@@ -688,6 +761,7 @@ int main(int argc, char **argv) {
   check_rotsums();
   check_convs();
   check_capacity();
+  check_chain();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
