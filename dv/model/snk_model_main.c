@@ -486,10 +486,17 @@ static void check_convs(void) {
          "height", "width", "channels_in", "channels_out", "gap", "kernel", "stride", "depthwise");
   }
   {
-    long long values_[] = {1, 12, 5, 3, 3, 8, 8, 16, 16, 2, 3, 1, 0};
+    long long values_[] = {1, 12, 5, 6, 1, 8, 8, 16, 16, 2, 3, 1, 0};
     CASE("conv 8x8x16 gap 2 to 8x8x16 k3 s1", 31, 1e-4, 0, "op", "log_n", "top", "special",
          "dnum", "height", "width", "channels_in", "channels_out", "gap", "kernel", "stride",
          "depthwise");
+  }
+  {
+    /* Eight groups before ModDown with three digits need a key ring of 14 entries */
+    long long values_[] = {1, 12, 5, 3, 3, 8, 8, 16, 16, 2, 3, 1, 0};
+    CASE("conv 8x8x16 gap 2 k3 s1 in three digits", 31, 1, SNK_ERR_CAPACITY, "op", "log_n", "top",
+         "special", "dnum", "height", "width", "channels_in", "channels_out", "gap", "kernel",
+         "stride", "depthwise");
   }
   {
     long long values_[] = {1, 12, 5, 3, 3, 8, 8, 4, 16, 2, 5, 2, 0};
@@ -520,6 +527,132 @@ static void check_convs(void) {
     CASE("conv key directory fault", 37, 1, 5, "op", "log_n", "top", "special", "dnum",
          "bad_keydir");
   }
+}
+
+/* Code that a case would end with, from its parameters alone */
+static int predict_case(const char *const *names, const long long *values, int count) {
+  int h = snk_model_new(1);
+  for (int i = 0; i < count; i++) snk_model_set(h, names[i], values[i]);
+  int code = snk_model_predict(h);
+  snk_model_free(h);
+  return code;
+}
+
+#define PREDICT(what, status, ...)                                                        \
+  do {                                                                                   \
+    const char *names_[] = {__VA_ARGS__};                                                \
+    check(predict_case(names_, values_, (int)(sizeof(names_) / sizeof(names_[0]))) ==    \
+              (status),                                                                  \
+          what);                                                                         \
+  } while (0)
+
+/* The worked examples of the interface specification, section "Capacity" */
+static void check_capacity(void) {
+  snk_ctx_t ctx;
+  snk_plan_t plan;
+  snk_build_t full = {64, 64, 512};
+  snk_build_t reduced = {8, 8, 4096};
+  snk_call_t wide = {31, 3, 2, 0, 1, 1};
+  snk_call_t small = {4, 4, 2, 0, 0, 1};
+  int status;
+
+  snk_ctx_init(&ctx, 12, 31, 12, 3);
+  status = snk_capacity_call(&full, &ctx, &wide, 0, &plan);
+  check(status == SNK_OK && plan.slots == 512 && plan.bank_slots == 8 && plan.resident == 329 &&
+            plan.workspace == 0,
+        "capacity: 32 limbs on the full build run resident in 329 of 512 slots");
+  status = snk_capacity_call(&reduced, &ctx, &wide, 1ll << 40, &plan);
+  check(status == SNK_ERR_CAPACITY && plan.slots == 64 && plan.resident == 329 &&
+            plan.spilled == 257 && plan.spilled_outputs == 129,
+        "capacity: 32 limbs on the reduced build take 329, 257 and 129 slots and fail");
+  snk_ctx_free(&ctx);
+
+  snk_ctx_init(&ctx, 12, 4, 3, 2);
+  status = snk_capacity_call(&reduced, &ctx, &small, 313344, &plan);
+  check(status == SNK_OK && plan.resident == 65 && plan.spilled == 54 && plan.workspace == 313344,
+        "capacity: 5 limbs on the reduced build spill 17 limbs into 313,344 bytes");
+  status = snk_capacity_call(&reduced, &ctx, &small, 313344 - 64, &plan);
+  check(status == SNK_ERR_CAPACITY, "capacity: one beat less of workspace fails");
+  small.keyed = 0;
+  status = snk_capacity_call(&reduced, &ctx, &small, 1ll << 40, &plan);
+  check(status == SNK_ERR_CAPACITY, "capacity: a call with no key does not spill");
+  snk_ctx_free(&ctx);
+
+  /* The same through the test cases, with the build's parameters */
+  {
+    long long values_[] = {2, 12, 31, 12, 3, 3, 2, 1, 8, 8, 4096, 12, 32};
+    CASE("capacity: 32 limbs on the reduced build", 40, 1, SNK_ERR_CAPACITY, "op", "log_n", "top",
+         "special", "dnum", "rotations", "outputs", "rescale", "lanes", "banks", "bank_rows",
+         "max_log_n", "max_limbs");
+  }
+  {
+    long long values_[] = {2, 12, 4, 3, 2, 4, 2, 8, 8, 4096, 12, -3};
+    CASE("capacity: 5 limbs spilled with a beat too little workspace", 41, 1, SNK_ERR_CAPACITY,
+         "op", "log_n", "top", "special", "dnum", "rotations", "outputs", "lanes", "banks",
+         "bank_rows", "max_log_n", "ws_size");
+  }
+  {
+    long long values_[] = {2, 12, 4, 3, 2, 4, 2, 8, 8, 4096, 12, -2};
+    CASE("capacity: 5 limbs spilled with exactly the workspace", 41, 1e-4, SNK_OK, "op", "log_n",
+         "top", "special", "dnum", "rotations", "outputs", "lanes", "banks", "bank_rows",
+         "max_log_n", "ws_size");
+    PREDICT("prediction: 5 limbs spilled", SNK_OK, "op", "log_n", "top", "special", "dnum",
+            "rotations", "outputs", "lanes", "banks", "bank_rows", "max_log_n", "ws_size");
+  }
+  {
+    long long values_[] = {2, 12, 31, 12, 3, 3, 2, 1, 8, 8, 4096, 12, 32};
+    PREDICT("prediction: 32 limbs on the reduced build", SNK_ERR_CAPACITY, "op", "log_n", "top",
+            "special", "dnum", "rotations", "outputs", "rescale", "lanes", "banks", "bank_rows",
+            "max_log_n", "max_limbs");
+  }
+  {
+    long long values_[] = {1, 12, 5, 3, 3, 8, 8, 16, 16, 2, 3, 1, 0};
+    PREDICT("prediction: eight groups in three digits", SNK_ERR_CAPACITY, "op", "log_n", "top",
+            "special", "dnum", "height", "width", "channels_in", "channels_out", "gap", "kernel",
+            "stride", "depthwise");
+  }
+  {
+    long long values_[] = {1, 12, 5, 3, 3, 1};
+    PREDICT("prediction: conv at level 1", SNK_ERR_LEVEL, "op", "log_n", "top", "special", "dnum",
+            "level");
+  }
+  {
+    long long values_[] = {1, 12, 3, 2, 2, 4, 4, 4, 8, 2, 3, 2, 0};
+    PREDICT("prediction: gap 2 over 4 channels fits", SNK_OK, "op", "log_n", "top", "special",
+            "dnum", "height", "width", "channels_in", "channels_out", "gap", "kernel", "stride",
+            "depthwise");
+  }
+  {
+    long long values_[] = {1, 12, 3, 2, 2, 4, 4, 2, 8, 2, 3, 2, 0};
+    PREDICT("prediction: gap 2 over 2 channels is DESC", SNK_ERR_DESC, "op", "log_n", "top",
+            "special", "dnum", "height", "width", "channels_in", "channels_out", "gap", "kernel",
+            "stride", "depthwise");
+    CASE("DESC: gap 2 over 2 channels", 42, 1, SNK_ERR_DESC, "op", "log_n", "top", "special",
+         "dnum", "height", "width", "channels_in", "channels_out", "gap", "kernel", "stride",
+         "depthwise");
+  }
+}
+
+/* A case that reads an earlier case's output shares its context and starts at its level */
+static void check_chain(void) {
+  const char *names[] = {"op", "top", "special", "dnum", "rotations", "outputs", "rescale"};
+  long long first_values[] = {2, 4, 3, 2, 2, 1, 1};
+  int first = snk_model_new(50);
+  for (int i = 0; i < 7; i++) snk_model_set(first, names[i], first_values[i]);
+  int built = snk_model_build(first) == 0;
+  int second = snk_model_new(51);
+  snk_model_set(second, "after", first);
+  snk_model_set(second, "height", 4);
+  snk_model_set(second, "width", 4);
+  built &= snk_model_build(second) == 0;
+  check(built && snk_model_expect_status(first) == SNK_OK &&
+            snk_model_expect_status(second) == SNK_OK &&
+            snk_model_addr(second, "ct_in") == snk_model_addr(first, "ct_out") &&
+            snk_model_addr(second, "ctx") == snk_model_addr(first, "ctx") &&
+            snk_model_expect_level(first) == 3 && snk_model_expect_level(second) == 1,
+        "chain: a layer reads a rotation sum's output at level 3");
+  snk_model_free(second);
+  snk_model_free(first);
 }
 
 /* The accuracy layer; the decoded output goes to a file for the NumPy check */
@@ -627,6 +760,8 @@ int main(int argc, char **argv) {
   check_rotations();
   check_rotsums();
   check_convs();
+  check_capacity();
+  check_chain();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
