@@ -17,6 +17,7 @@ module snk_pwr_chk
     input logic                quiescent,
     input logic                awvalid,
     input logic                arvalid,
+    input logic                qreq_n,
     input logic                qreq_sync_n,
     input logic                qaccept_n,
     input logic                qdeny,
@@ -71,6 +72,61 @@ module snk_pwr_chk
   a_qactive_from_valids :
   assert property (@(posedge clk) (awvalid || arvalid) |-> qactive);
 
+  // LPI states at the ports, as {QREQn, QACCEPTn, QDENY}
+  localparam logic [2:0] QRun = 3'b110;
+  localparam logic [2:0] QRequest = 3'b010;
+  localparam logic [2:0] QStopped = 3'b000;
+  localparam logic [2:0] QExit = 3'b100;
+  localparam logic [2:0] QDenied = 3'b011;
+  localparam logic [2:0] QContinue = 3'b111;
+
+  logic [2:0] q_port;
+  logic [2:0] q_port_q;
+  logic       rst_n_q;
+
+  assign q_port = {qreq_n, qaccept_n, qdeny};
+
+  always_ff @(posedge clk) begin
+    q_port_q <= q_port;
+    rst_n_q  <= rst_n;
+  end
+
+  // The power manager moves QREQn only in Q_RUN, Q_STOPPED and Q_DENIED
+  m_qreq_moves :
+  assume property (@(posedge clk) disable iff (!rst_n) rst_n_q && (qreq_n != q_port_q[2]) |->
+                   q_port_q inside {QRun, QStopped, QDenied});
+
+  a_q_state_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   q_port inside {QRun, QRequest, QStopped, QExit, QDenied, QContinue});
+
+  a_q_from_run :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && q_port_q == QRun |->
+                   q_port inside {QRun, QRequest});
+
+  a_q_from_request :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && q_port_q == QRequest |->
+                   q_port inside {QRequest, QStopped, QDenied});
+
+  a_q_from_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && q_port_q == QStopped |->
+                   q_port inside {QStopped, QExit});
+
+  a_q_from_exit :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && q_port_q == QExit |->
+                   q_port inside {QExit, QRun});
+
+  a_q_from_denied :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && q_port_q == QDenied |->
+                   q_port inside {QDenied, QContinue});
+
+  a_q_from_continue :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && q_port_q == QContinue |->
+                   q_port inside {QContinue, QRun});
+
+  a_q_run_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !rst_n_q |-> qaccept_n && !qdeny);
+
 endmodule
 
 bind snk_pwr snk_pwr_chk #(
@@ -89,6 +145,7 @@ bind snk_pwr snk_pwr_chk #(
     .quiescent  (pwr.quiescent),
     .awvalid    (s_axil_awvalid),
     .arvalid    (s_axil_arvalid),
+    .qreq_n     (qreq_n),
     .qreq_sync_n(qreq_sync_n),
     .qaccept_n  (qaccept_n),
     .qdeny      (qdeny),

@@ -1,0 +1,22 @@
+# Power controller: no gated domain with work or a busy unit, no sleeping bank
+# that is live or wanted, acceptance only when idle, and only the Q-channel
+# states and moves of the AMBA Low Power Interface (Q_CONTINUE included).
+# Unbounded (PDR) at 2 banks; the four domains are the real ones.
+# Checked against a planted fault: QRun accepting without the engine_active
+# term fails the idle check.
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang snk_pkg.sv snk_sync.sv snk_pwr_if.sv snk_pwr.sv pwr_fv.sv --top pwr_fv
+prep -top pwr_fv
+
+[files]
+../rtl/snk_pkg.sv
+../rtl/snk_sync.sv
+../rtl/if/snk_pwr_if.sv
+../rtl/snk_pwr.sv
+pwr_fv.sv
