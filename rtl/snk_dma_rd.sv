@@ -1,12 +1,13 @@
 // Read engine of the mover. Control reads (ring, context) and load bursts
-// share the AR channel through a round-robin arbiter, up to MaxReadBursts
+// share the AR channel through a round-robin arbiter, up to MAX_BURSTS
 // bursts in flight on ARID 0. Read data comes back in issue order, so a FIFO
 // of burst owners steers each beat to its client.
 module snk_dma_rd
   import snk_pkg::*;
 #(
-    localparam int unsigned LenW   = $clog2(MaxBurstBeats),
-    localparam int unsigned CountW = $clog2(MaxReadBursts + 1)
+    parameter int unsigned MAX_BURSTS = MaxReadBursts,
+    localparam int unsigned LenW = $clog2(MaxBurstBeats),
+    localparam int unsigned CountW = $clog2(MAX_BURSTS + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -55,7 +56,7 @@ module snk_dma_rd
   // Source arrays are padded to a power of two so that no pick reads past them
   localparam int unsigned SourceSlots = 4;
   localparam int unsigned SourceLoad = 2;
-  localparam int unsigned PtrW = $clog2(MaxReadBursts);
+  localparam int unsigned PtrW = $clog2(MAX_BURSTS);
 
   // Control read splitters
   logic [SourceSlots-1:0]               src_valid;
@@ -94,19 +95,19 @@ module snk_dma_rd
   assign src_last[SourceSlots-1]  = 1'b0;
 
   // Burst owner FIFO
-  logic [MaxReadBursts-1:0][1:0] owner_mem;
-  logic [MaxReadBursts-1:0]      last_mem;
-  logic [           PtrW:0]      push_ptr;
-  logic [           PtrW:0]      pop_ptr;
-  logic [       CountW-1:0]      load_count;
-  logic                          fifo_empty;
-  logic                          can_issue;
-  logic                          ar_pending;
+  logic [MAX_BURSTS-1:0][1:0] owner_mem;
+  logic [MAX_BURSTS-1:0]      last_mem;
+  logic [        PtrW:0]      push_ptr;
+  logic [        PtrW:0]      pop_ptr;
+  logic [    CountW-1:0]      load_count;
+  logic                       fifo_empty;
+  logic                       can_issue;
+  logic                       ar_pending;
 
   assign bursts_out = CountW'(push_ptr - pop_ptr);
   assign load_bursts_out = load_count;
   assign fifo_empty = push_ptr == pop_ptr;
-  assign can_issue = !drain && 32'(bursts_out) < MaxReadBursts && (!ar_pending || m_axi_arready);
+  assign can_issue = !drain && 32'(bursts_out) < MAX_BURSTS && (!ar_pending || m_axi_arready);
 
   // Round-robin pick
   logic [$clog2(Sources)-1:0] last_grant;

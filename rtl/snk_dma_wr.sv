@@ -14,8 +14,9 @@ module snk_dma_wr
   import snk_pkg::*;
 #(
     parameter int unsigned COLD_RESET_CYCLES = ColdResetCycles,
+    parameter int unsigned MAX_WRITES = MaxWriteBursts,
     localparam int unsigned LenW = $clog2(MaxBurstBeats),
-    localparam int unsigned CountW = $clog2(MaxWriteBursts + 1)
+    localparam int unsigned CountW = $clog2(MAX_WRITES + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -67,7 +68,7 @@ module snk_dma_wr
 
   localparam int unsigned BufBeats = 2 * MaxBurstBeats;
   localparam int unsigned BufPtrW = $clog2(BufBeats);
-  localparam int unsigned RspPtrW = $clog2(MaxWriteBursts);
+  localparam int unsigned RspPtrW = $clog2(MAX_WRITES);
 
   // Cold reset: rst_n low for the whole history window, whatever the start state
   logic [COLD_RESET_CYCLES-1:0] reset_history;
@@ -127,12 +128,12 @@ module snk_dma_wr
   assign burst_open = burst_active;
 
   // Response FIFO: one entry a burst
-  logic [MaxWriteBursts-1:0] rsp_store_mem;
-  logic [MaxWriteBursts-1:0] rsp_last_mem;
-  logic [         RspPtrW:0] rsp_push_ptr;
-  logic [         RspPtrW:0] rsp_pop_ptr;
-  logic                      rsp_empty;
-  logic                      b_done;
+  logic [MAX_WRITES-1:0] rsp_store_mem;
+  logic [MAX_WRITES-1:0] rsp_last_mem;
+  logic [     RspPtrW:0] rsp_push_ptr;
+  logic [     RspPtrW:0] rsp_pop_ptr;
+  logic                  rsp_empty;
+  logic                  b_done;
 
   assign writes_out      = CountW'(rsp_push_ptr - rsp_pop_ptr);
   assign rsp_empty       = rsp_push_ptr == rsp_pop_ptr;
@@ -155,8 +156,7 @@ module snk_dma_wr
 
   assign buf_left = buf_count - (BufPtrW + 1)'(w_done && burst_store && !orphan);
   assign store_ok = store_burst_valid && 32'(buf_left) >= 32'(store_burst_len) + 1;
-  assign can_start = rst_n && !drain && (!burst_active || closing)
-      && 32'(writes_out) < MaxWriteBursts;
+  assign can_start = rst_n && !drain && (!burst_active || closing) && 32'(writes_out) < MAX_WRITES;
   assign start_store = can_start && store_ok && (prefer_store || !rec_full || rec_started);
   assign start_rec = can_start && rec_full && !rec_started && !start_store;
   assign store_burst_ready = start_store;
