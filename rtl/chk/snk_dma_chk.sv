@@ -20,6 +20,9 @@ module snk_dma_chk
     input logic [AxiAddrW-1:0] m_axi_araddr,
     input logic [         7:0] m_axi_arlen,
     input logic                m_axi_rready,
+    input logic                m_axi_rvalid,
+    input logic                m_axi_rlast,
+    input logic                m_axi_bvalid,
 
     input logic                spad_wr_valid,
     input logic                spad_wr_ready,
@@ -27,6 +30,17 @@ module snk_dma_chk
     input logic                spad_rd_valid,
     input logic                spad_rd_ready,
     input logic [SpadRowW-1:0] spad_rd_row,
+
+    input logic       rd_issue,
+    input logic [1:0] rd_pick,
+    input logic [1:0] ctrl_rsp_valid,
+    input logic [1:0] ctrl_rsp_ready,
+    input logic       load_beat_valid,
+    input logic       load_beat_ready,
+    input logic       wr_start_store,
+    input logic       wr_start_rec,
+    input logic       rec_rsp_valid,
+    input logic       store_rsp_valid,
 
     input logic                                  drain,
     input logic                                  burst_open,
@@ -125,34 +139,173 @@ module snk_dma_chk
   a_spad_rd_stable :
   assert property (disable iff (!rst_n) spad_rd_wait_q |-> spad_rd_valid && spad_rd_row == spad_rd_row_q);
 
+  // Read beats: each goes to the client whose burst it is, and beats owed
+  // from before a reset go to none. Clients are 0 ring, 1 context, 2 load.
+  localparam int unsigned ReadPtrW = $clog2(MaxReadBursts);
+
+  logic [MaxReadBursts-1:0][1:0] read_owner;
+  logic [ReadPtrW:0] read_wr;
+  logic [ReadPtrW:0] read_rd;
+  logic [1:0] read_head;
+  logic read_known;
+  logic [2:0] client_valid;
+  logic [2:0] client_ready;
+
+  logic [ReadPtrW:0] read_count;
+
+  assign read_count = read_wr - read_rd;
+  assign read_head = read_owner[read_rd[ReadPtrW-1:0]];
+  assign read_known = read_wr != read_rd;
+  assign client_valid = {load_beat_valid, ctrl_rsp_valid};
+  assign client_ready = {load_beat_ready, ctrl_rsp_ready};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_wr <= '0;
+      read_rd <= '0;
+    end else begin
+      if (rd_issue) begin
+        read_owner[read_wr[ReadPtrW-1:0]] <= rd_pick;
+        read_wr <= read_wr + 1'b1;
+      end
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast && read_known) begin
+        read_rd <= read_rd + 1'b1;
+      end
+    end
+  end
+
+  a_read_count :
+  assert property (disable iff (!rst_n) 32'(read_bursts) == 32'(read_count));
+
+  a_beat_to_owner :
+  assert property (disable iff (!rst_n) rst_n && m_axi_rvalid && read_known |->
+                   client_valid == (3'b001 << read_head) && m_axi_rready == client_ready[read_head]);
+
+  a_stale_beat_dropped :
+  assert property (disable iff (!rst_n) rst_n && m_axi_rvalid && !read_known |->
+                   client_valid == '0 && m_axi_rready);
+
+  a_client_beat_from_r :
+  assert property (disable iff (!rst_n) client_valid != '0 |-> m_axi_rvalid);
+
+  // Write responses: each to the client whose burst it is, once
+  logic [MaxWriteBursts-1:0] write_store;
+  logic [$clog2(MaxWriteBursts):0] write_wr;
+  logic [$clog2(MaxWriteBursts):0] write_rd;
+  logic [$clog2(MaxWriteBursts):0] write_count;
+
+  assign write_count = write_wr - write_rd;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_wr <= '0;
+      write_rd <= '0;
+    end else begin
+      if (wr_start_store || wr_start_rec) begin
+        write_store[write_wr[$clog2(MaxWriteBursts)-1:0]] <= wr_start_store;
+        write_wr <= write_wr + 1'b1;
+      end
+      if (m_axi_bvalid && m_axi_bready && write_wr != write_rd) begin
+        write_rd <= write_rd + 1'b1;
+      end
+    end
+  end
+
+  a_write_count :
+  assert property (disable iff (!rst_n) 32'(write_bursts) == 32'(write_count));
+
+  a_response_to_owner :
+  assert property (disable iff (!rst_n) m_axi_bvalid && m_axi_bready && write_wr != write_rd |->
+                   store_rsp_valid == write_store[write_rd[$clog2(
+      MaxWriteBursts
+  )-1:0]] && rec_rsp_valid == !write_store[write_rd[$clog2(
+      MaxWriteBursts
+  )-1:0]]);
+
+  a_stale_response_dropped :
+  assert property (disable iff (!rst_n) !(m_axi_bvalid && m_axi_bready && write_wr != write_rd) |->
+                   !store_rsp_valid && !rec_rsp_valid);
+
+  // No AW left owing W beats once the burst is closed, across an engine reset.
+  // W may run ahead of its AW, so we note whichever half came first.
+  logic aw_waiting;
+  logic w_ended_early;
+  logic orphan_beats;
+  logic aw_fire;
+  logic w_last_fire;
+
+  assign aw_fire = m_axi_awvalid && m_axi_awready;
+  assign w_last_fire = m_axi_wvalid && m_axi_wready && m_axi_wlast;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n && !burst_open) begin
+      aw_waiting    <= 1'b0;
+      w_ended_early <= 1'b0;
+    end else if (rst_n) begin
+      if (aw_fire && (w_ended_early || w_last_fire)) begin
+        w_ended_early <= 1'b0;
+      end else if (aw_fire) begin
+        aw_waiting <= 1'b1;
+      end else if (w_last_fire && aw_waiting) begin
+        aw_waiting <= 1'b0;
+      end else if (w_last_fire) begin
+        w_ended_early <= 1'b1;
+      end
+    end
+    if (!burst_open) begin
+      orphan_beats <= 1'b0;
+    end else if (!rst_n) begin
+      orphan_beats <= 1'b1;
+    end
+  end
+
+  a_closed_owes_nothing :
+  assert property (disable iff (!rst_n) !burst_open |-> !aw_waiting && !w_ended_early && w_index == '0);
+
+  a_orphan_beats_empty :
+  assert property (disable iff (!rst_n) orphan_beats && m_axi_wvalid |-> m_axi_wstrb == '0);
+
 endmodule
 
 bind snk_dma snk_dma_chk u_dma_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .m_axi_awvalid(m_axi_awvalid),
-    .m_axi_awready(m_axi_awready),
-    .m_axi_awaddr (m_axi_awaddr),
-    .m_axi_awlen  (m_axi_awlen),
-    .m_axi_wvalid (m_axi_wvalid),
-    .m_axi_wready (m_axi_wready),
-    .m_axi_wdata  (m_axi_wdata),
-    .m_axi_wstrb  (m_axi_wstrb),
-    .m_axi_wlast  (m_axi_wlast),
-    .m_axi_bready (m_axi_bready),
-    .m_axi_arvalid(m_axi_arvalid),
-    .m_axi_arready(m_axi_arready),
-    .m_axi_araddr (m_axi_araddr),
-    .m_axi_arlen  (m_axi_arlen),
-    .m_axi_rready (m_axi_rready),
-    .spad_wr_valid(spad_wr.req_valid),
-    .spad_wr_ready(spad_wr.req_ready),
-    .spad_wr_row  (spad_wr.req_row),
-    .spad_rd_valid(spad_rd.req_valid),
-    .spad_rd_ready(spad_rd.req_ready),
-    .spad_rd_row  (spad_rd.req_row),
-    .drain        (drain),
-    .burst_open   (burst_open),
-    .read_bursts  (read_bursts),
-    .write_bursts (write_bursts)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .m_axi_awvalid  (m_axi_awvalid),
+    .m_axi_awready  (m_axi_awready),
+    .m_axi_awaddr   (m_axi_awaddr),
+    .m_axi_awlen    (m_axi_awlen),
+    .m_axi_wvalid   (m_axi_wvalid),
+    .m_axi_wready   (m_axi_wready),
+    .m_axi_wdata    (m_axi_wdata),
+    .m_axi_wstrb    (m_axi_wstrb),
+    .m_axi_wlast    (m_axi_wlast),
+    .m_axi_bready   (m_axi_bready),
+    .m_axi_arvalid  (m_axi_arvalid),
+    .m_axi_arready  (m_axi_arready),
+    .m_axi_araddr   (m_axi_araddr),
+    .m_axi_arlen    (m_axi_arlen),
+    .m_axi_rready   (m_axi_rready),
+    .m_axi_rvalid   (m_axi_rvalid),
+    .m_axi_rlast    (m_axi_rlast),
+    .m_axi_bvalid   (m_axi_bvalid),
+    .rd_issue       (u_rd.issue),
+    .rd_pick        (u_rd.pick),
+    .ctrl_rsp_valid (ctrl_rsp_valid),
+    .ctrl_rsp_ready (ctrl_rsp_ready),
+    .load_beat_valid(load_beat_valid),
+    .load_beat_ready(load_beat_ready),
+    .wr_start_store (u_wr.start_store),
+    .wr_start_rec   (u_wr.start_rec),
+    .rec_rsp_valid  (rec_wr.rsp_valid),
+    .store_rsp_valid(store_rsp_valid),
+    .spad_wr_valid  (spad_wr.req_valid),
+    .spad_wr_ready  (spad_wr.req_ready),
+    .spad_wr_row    (spad_wr.req_row),
+    .spad_rd_valid  (spad_rd.req_valid),
+    .spad_rd_ready  (spad_rd.req_ready),
+    .spad_rd_row    (spad_rd.req_row),
+    .drain          (drain),
+    .burst_open     (burst_open),
+    .read_bursts    (read_bursts),
+    .write_bursts   (write_bursts)
 );
