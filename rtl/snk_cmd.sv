@@ -12,7 +12,8 @@ module snk_cmd
     parameter int unsigned BANKS = DefaultBanks,
     parameter int unsigned BANK_ROWS = DefaultBankRows,
     parameter int unsigned MAX_LOG_N = DefaultMaxLogN,
-    parameter int unsigned MAX_LIMBS = DefaultMaxLimbs
+    parameter int unsigned MAX_LIMBS = DefaultMaxLimbs,
+    parameter int unsigned JOB_QUEUE_DEPTH = JobQueueDepth
 ) (
     input logic clk,
     input logic rst_n,
@@ -190,7 +191,8 @@ module snk_cmd
 
   snk_cmd_fetch #(
       .MAX_LOG_N (MAX_LOG_N),
-      .RING_IDX_W(RingIdxW)
+      .RING_IDX_W(RingIdxW),
+      .DEPTH     (JOB_QUEUE_DEPTH)
   ) u_fetch (
       .clk         (clk),
       .rst_n       (rst_n),

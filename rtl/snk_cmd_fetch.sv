@@ -8,7 +8,8 @@ module snk_cmd_fetch
   import snk_pkg::*;
 #(
     parameter int unsigned MAX_LOG_N  = DefaultMaxLogN,
-    parameter int unsigned RING_IDX_W = 15
+    parameter int unsigned RING_IDX_W = 15,
+    parameter int unsigned DEPTH      = JobQueueDepth
 ) (
     input logic clk,
     input logic rst_n,
@@ -41,7 +42,7 @@ module snk_cmd_fetch
     output logic fetch_error
 );
 
-  localparam int unsigned Depth = JobQueueDepth;
+  localparam int unsigned Depth = DEPTH;
   localparam int unsigned SlotW = $clog2(Depth);
   localparam int unsigned LevelW = SlotW + 1;
   localparam int unsigned BeatsW = $clog2(MaxBurstBeats + 1);
@@ -267,7 +268,7 @@ module snk_cmd_fetch
     end
   end
 
-  assign level = level_q;
+  assign level = 5'(level_q);
   assign head_code = entry_code[read_slot];
   assign head_tag = entry_tag[read_slot];
   assign head_irq = entry_irq[read_slot];

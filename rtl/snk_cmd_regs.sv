@@ -173,7 +173,9 @@ module snk_cmd_regs
   logic [           1:0] irq_status_q;
 
   assign locked = enable_q || status_busy;
-  assign size_legal = $onehot(w_data) && !w_data[0] && (w_data[AxilDataW-1:RING_IDX_W+1] == '0);
+  // A power of two written without $onehot, which the proofs' front end does not read
+  assign size_legal = (w_data != '0) && ((w_data & (w_data - 1'b1)) == '0) && !w_data[0] &&
+      (w_data[AxilDataW-1:RING_IDX_W+1] == '0);
   assign tail_legal = (w_data[AxilDataW-1:RING_IDX_W] == '0) &&
       ((w_data[RING_IDX_W-1:0] & ~ring_mask_q) == '0);
 
