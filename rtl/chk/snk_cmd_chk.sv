@@ -51,6 +51,13 @@ module snk_cmd_chk
     input logic       queue_push,
     input logic       queue_pop,
 
+    // Descriptors taken into the queue, and the unit's idle and post states
+    input logic                take,
+    input logic [        14:0] take_index,
+    input logic [AxiAddrW-1:6] cpl_base,
+    input logic                status_busy,
+    input logic                post_now,
+
     // Interrupt status
     input logic       done_event,
     input logic       error_event,
@@ -252,6 +259,55 @@ module snk_cmd_chk
   a_error_sets_status :
   assert property (@(posedge clk) disable iff (!rst_n) error_event |=> irq_status[1]);
 
+  // One completion record for every descriptor taken into the queue, in ring
+  // order, and none owed once the unit is idle or posts its error
+  localparam int unsigned Tracked = 2 * JobQueueDepth;
+  localparam int unsigned TrackW = $clog2(Tracked);
+  localparam int unsigned RecValid = 48;
+  localparam int unsigned RecIndex = 160;
+
+  logic [Tracked-1:0][14:0] taken_index;
+  logic [TrackW:0] taken_wr;
+  logic [TrackW:0] taken_rd;
+  logic [14:0] oldest_index;
+  logic taken_any;
+  logic record_fire;
+  logic [14:0] record_index;
+
+  assign taken_any = taken_wr != taken_rd;
+  assign oldest_index = taken_index[taken_rd[TrackW-1:0]];
+  assign record_fire = rec_req_valid && rec_req_ready && !rec_header;
+  assign record_index = rec_req_data[RecIndex+:15];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taken_wr <= '0;
+      taken_rd <= '0;
+    end else begin
+      if (take) begin
+        taken_index[taken_wr[TrackW-1:0]] <= take_index;
+        taken_wr <= taken_wr + 1'b1;
+      end
+      if (record_fire && taken_any) begin
+        taken_rd <= taken_rd + 1'b1;
+      end
+    end
+  end
+
+  a_record_is_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) record_fire |-> rec_req_data[RecValid+:8] == 8'd1);
+
+  a_record_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) record_fire |->
+                   taken_any && record_index == oldest_index &&
+                   rec_req_addr == {cpl_base + (AxiAddrW - 6)'(record_index), 6'b0});
+
+  a_record_none_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) !status_busy || post_now |-> !taken_any);
+
+  a_record_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(TrackW'(taken_wr - taken_rd)) < Tracked);
+
 endmodule
 
 bind snk_cmd snk_cmd_chk u_cmd_chk (
@@ -295,6 +351,11 @@ bind snk_cmd snk_cmd_chk u_cmd_chk (
     .queue_level   (queue_level),
     .queue_push    (u_fetch.checked_valid),
     .queue_pop     (pop),
+    .take          (u_fetch.beat_keep),
+    .take_index    (u_fetch.head_q),
+    .cpl_base      (cpl_base),
+    .status_busy   (status_busy),
+    .post_now      (post_now),
     .done_event    (done_event),
     .error_event   (error_event),
     .irq_status    (u_regs.irq_status_q)
