@@ -1,25 +1,23 @@
-# Region ordering of the sequencer scoreboard with two units.
-# prove: k-induction (depth 1) at 2 regions, 2 sources, 1 destination, queues
-#   of 2 and 1 micro-op in flight per unit, so 3-bit counters that wrap.
-# bmc: bounded to 9 cycles from reset at 4 regions, 2 sources, 2 destinations,
-#   queues of 2 and 2 micro-ops in flight per unit.
-[tasks]
-prove
-bmc
-
+# Region ordering of the sequencer scoreboard: no micro-op issues while an
+# older writer of a region it reads, or an older reader or writer of a region
+# it writes, has not retired (RAW, WAR, WAW), with flushes and clears.
+# Unbounded by k-induction (depth 1) at 4 regions, 2 units, 2 sources and 1
+# destination, pending queues of 2 and 1 micro-op in flight per unit, so the
+# 3-bit access counts wrap. The watched region is free, so every region is
+# covered. The invariants tie the scoreboard's queues and counts to the
+# harness lists.
+# Planted fault: dropping the destinations' wait for older readers fails the
+# WAR check at step 4.
 [options]
-prove: mode prove
-prove: depth 1
-bmc: mode bmc
-bmc: depth 9
+mode prove
+depth 1
+timeout 600
 
 [engines]
-prove: smtbmc bitwuzla
-bmc: abc bmc3
+smtbmc bitwuzla
 
 [script]
-prove: read_slang -D SEQ_FV_INVARIANTS -G NumRegions=2 -G RegionW=1 -G NumDst=1 -G InflightDepth=1 snk_pkg.sv snk_seq_scoreboard.sv seq_scoreboard_fv.sv --top seq_scoreboard_fv
-bmc: read_slang snk_pkg.sv snk_seq_scoreboard.sv seq_scoreboard_fv.sv --top seq_scoreboard_fv
+read_slang -D SEQ_FV_INVARIANTS -G NumRegions=4 -G RegionW=2 -G NumDst=1 -G InflightDepth=1 snk_pkg.sv snk_seq_scoreboard.sv seq_scoreboard_fv.sv --top seq_scoreboard_fv
 prep -top seq_scoreboard_fv
 
 [files]

@@ -1,6 +1,7 @@
 // Proof harness for the region scoreboard. We watch one region, chosen freely
-// and held for the whole run, and keep a table of the outstanding micro-ops
-// with their age order and their accesses to that region. Every issue is
+// and held for the whole run, and keep each unit's outstanding micro-ops in
+// program order with their accesses to that region and their rank in the
+// program order of all outstanding micro-ops (0 is the oldest). Every issue is
 // checked against every older micro-op that has not retired.
 module seq_scoreboard_fv #(
     parameter int unsigned NumRegions = 4,
@@ -34,7 +35,6 @@ module seq_scoreboard_fv #(
   localparam int unsigned NumOperands = NumSrc + NumDst;
   localparam int unsigned PerUnit = QueueDepth + InflightDepth;
   localparam int unsigned NumSlots = NumUnits * PerUnit;
-  localparam int unsigned SlotW = $clog2(NumSlots);
   localparam int unsigned ListCountW = $clog2(PerUnit + 1);
   localparam int unsigned CountW = $clog2(NumSlots + 1);
 
@@ -120,18 +120,17 @@ module seq_scoreboard_fv #(
     end
   end
 
-  // Outstanding micro-ops: their reads and writes of the watched region, their
-  // age order, and each unit's list in program order
-  logic [NumSlots-1:0]                            slot_valid;
-  logic [NumSlots-1:0]                            slot_reads;
-  logic [NumSlots-1:0]                            slot_writes;
-  logic [NumSlots-1:0][  NumSlots-1:0]            slot_older;
-  logic [NumUnits-1:0][   PerUnit-1:0][SlotW-1:0] unit_list;
-  logic [NumUnits-1:0][ListCountW-1:0]            unit_count;
-  logic [NumUnits-1:0][ListCountW-1:0]            unit_issued;
+  // Outstanding micro-ops per unit in program order: rank and accesses of the
+  // watched region
+  localparam int unsigned RankW = $clog2(NumSlots + 1);
 
-  logic                                           enter_fire;
-  logic [   SlotW-1:0]                            free_slot;
+  logic [NumUnits-1:0][   PerUnit-1:0][RankW-1:0] list_rank;
+  logic [NumUnits-1:0][   PerUnit-1:0]           list_reads;
+  logic [NumUnits-1:0][   PerUnit-1:0]           list_writes;
+  logic [NumUnits-1:0][ListCountW-1:0]           unit_count;
+  logic [NumUnits-1:0][ListCountW-1:0]           unit_issued;
+
+  logic                                          enter_fire;
 
   assign enter_fire = enter_valid && enter_ready;
 
@@ -157,46 +156,60 @@ module seq_scoreboard_fv #(
     return hit;
   endfunction
 
-  always_comb begin
-    free_slot = '0;
-    for (int s = NumSlots - 1; s >= 0; s--) begin
-      if (!slot_valid[s]) begin
-        free_slot = SlotW'(s);
-      end
-    end
-  end
-
   // Ordering rules on every issue
-  always_ff @(posedge clk) begin
-    if (rst_n) begin
+  always_comb begin
+    if (started && rst_n) begin
       for (int u = 0; u < NumUnits; u++) begin
         if (issue[u]) begin
-          logic [SlotW-1:0] slot;
-          slot = unit_list[u][unit_issued[u]];
+          logic [RankW-1:0] mine;
+          logic reads;
+          logic writes;
+          mine   = list_rank[u][unit_issued[u]];
+          reads  = list_reads[u][unit_issued[u]];
+          writes = list_writes[u][unit_issued[u]];
           assert (unit_issued[u] < unit_count[u]);
-          for (int t = 0; t < NumSlots; t++) begin
-            if (slot_valid[t] && slot_older[slot][t]) begin
-              assert (!(slot_writes[t] && slot_reads[slot]));
-              assert (!((slot_reads[t] || slot_writes[t]) && slot_writes[slot]));
+          for (int v = 0; v < NumUnits; v++) begin
+            for (int i = 0; i < PerUnit; i++) begin
+              if ((ListCountW'(i) < unit_count[v]) && (list_rank[v][i] < mine)) begin
+                assert (!(list_writes[v][i] && reads));
+                assert (!((list_reads[v][i] || list_writes[v][i]) && writes));
+              end
             end
           end
         end
       end
-      if (enter_fire) begin
-        assert (!slot_valid[free_slot]);
-      end
     end
   end
 
-  // Table updates
+  // List updates. Retire drops a unit's head and flush its pending entries,
+  // and the ranks of what stays close up.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      slot_valid  <= '0;
       unit_count  <= '0;
       unit_issued <= '0;
     end else begin
-      logic [NumSlots-1:0] valid_next;
-      valid_next = slot_valid;
+      logic [NumUnits-1:0][PerUnit-1:0] stays;
+      logic [NumUnits-1:0][PerUnit-1:0][RankW-1:0] rank_next;
+      logic [RankW-1:0] remaining;
+
+      remaining = '0;
+      for (int u = 0; u < NumUnits; u++) begin
+        for (int i = 0; i < PerUnit; i++) begin
+          stays[u][i] = (ListCountW'(i) < unit_count[u]) && !(retire[u] && (i == 0)) &&
+              !(flush && (ListCountW'(i) >= unit_issued[u]));
+          remaining += RankW'(stays[u][i]);
+        end
+      end
+      for (int u = 0; u < NumUnits; u++) begin
+        for (int i = 0; i < PerUnit; i++) begin
+          rank_next[u][i] = '0;
+          for (int v = 0; v < NumUnits; v++) begin
+            for (int j = 0; j < PerUnit; j++) begin
+              rank_next[u][i] += RankW'(stays[v][j] && (list_rank[v][j] < list_rank[u][i]));
+            end
+          end
+        end
+      end
 
       for (int u = 0; u < NumUnits; u++) begin
         logic [ListCountW-1:0] count;
@@ -204,10 +217,14 @@ module seq_scoreboard_fv #(
         count  = unit_count[u];
         issued = unit_issued[u];
 
+        for (int i = 0; i < PerUnit; i++) begin
+          list_rank[u][i] <= rank_next[u][i];
+        end
         if (retire[u]) begin
-          valid_next[unit_list[u][0]] = 1'b0;
           for (int i = 0; i < PerUnit - 1; i++) begin
-            unit_list[u][i] <= unit_list[u][i+1];
+            list_rank[u][i]   <= rank_next[u][i+1];
+            list_reads[u][i]  <= list_reads[u][i+1];
+            list_writes[u][i] <= list_writes[u][i+1];
           end
           count  = count - 1'b1;
           issued = issued - 1'b1;
@@ -216,35 +233,21 @@ module seq_scoreboard_fv #(
           issued = issued + 1'b1;
         end
         if (flush) begin
-          for (int i = 0; i < PerUnit; i++) begin
-            if ((ListCountW'(i) >= unit_issued[u]) && (ListCountW'(i) < unit_count[u])) begin
-              valid_next[unit_list[u][i]] = 1'b0;
-            end
-          end
           count = issued;
         end
         if (enter_fire && (enter_unit == UnitW'(u))) begin
-          unit_list[u][count] <= free_slot;
+          list_rank[u][count] <= remaining;
+          list_reads[u][count] <= reads_watch(
+              {enter_dst_valid, enter_src_valid}, {enter_dst_region, enter_src_region}, watch
+          );
+          list_writes[u][count] <= writes_watch(
+              {enter_dst_valid, enter_src_valid}, {enter_dst_region, enter_src_region}, watch
+          );
           count = count + 1'b1;
         end
         unit_count[u]  <= count;
         unit_issued[u] <= issued;
       end
-
-      if (enter_fire) begin
-        valid_next[free_slot] = 1'b1;
-        slot_reads[free_slot] <= reads_watch(
-            {enter_dst_valid, enter_src_valid}, {enter_dst_region, enter_src_region}, watch
-        );
-        slot_writes[free_slot] <= writes_watch(
-            {enter_dst_valid, enter_src_valid}, {enter_dst_region, enter_src_region}, watch
-        );
-        for (int t = 0; t < NumSlots; t++) begin
-          slot_older[free_slot][t] <= slot_valid[t] && (SlotW'(t) != free_slot);
-          slot_older[t][free_slot] <= 1'b0;
-        end
-      end
-      slot_valid <= valid_next;
     end
   end
 
@@ -254,29 +257,12 @@ module seq_scoreboard_fv #(
 `ifdef SEQ_FV_INVARIANTS
   always_comb begin
     if (started && rst_n) begin
-      int unsigned total;
-      total = 0;
-
-      // The age order is total and transitive over valid slots
-      for (int s = 0; s < NumSlots; s++) begin
-        total += slot_valid[s];
-        if (slot_valid[s]) begin
-          assert (!slot_older[s][s]);
-        end
-        for (int t = 0; t < NumSlots; t++) begin
-          if (slot_valid[s] && slot_valid[t] && (s != t)) begin
-            assert (slot_older[s][t] != slot_older[t][s]);
-            for (int v = 0; v < NumSlots; v++) begin
-              if (slot_valid[v] && slot_older[s][t] && slot_older[t][v]) begin
-                assert (slot_older[s][v]);
-              end
-            end
-          end
-        end
-      end
-
+      logic [RankW-1:0] total;
+      total = '0;
       for (int u = 0; u < NumUnits; u++) begin
-        total -= unit_count[u];
+        total += RankW'(unit_count[u]);
+      end
+      for (int u = 0; u < NumUnits; u++) begin
         assert (unit_count[u] <= PerUnit);
         assert (unit_issued[u] <= unit_count[u]);
         assert (u_scoreboard.inflight_count[u] == unit_issued[u]);
@@ -289,6 +275,28 @@ module seq_scoreboard_fv #(
                 u_scoreboard.queue_wr_ptr[u]);
         assert ((u_scoreboard.inflight_rd_ptr[u] + u_scoreboard.inflight_count[u]) % InflightDepth ==
                 u_scoreboard.inflight_wr_ptr[u]);
+        if (dirty) begin
+          assert (u_scoreboard.queue_count[u] == 0);
+        end
+
+        // Ranks: below the number outstanding, rising along each list and
+        // different between units
+        for (int i = 0; i < PerUnit; i++) begin
+          if (ListCountW'(i) < unit_count[u]) begin
+            assert (list_rank[u][i] < total);
+            if (ListCountW'(i + 1) < unit_count[u]) begin
+              assert (list_rank[u][i] < list_rank[u][i+1]);
+            end
+            for (int v = u + 1; v < NumUnits; v++) begin
+              for (int j = 0; j < PerUnit; j++) begin
+                if (ListCountW'(j) < unit_count[v]) begin
+                  assert (list_rank[v][j] != list_rank[u][i]);
+                end
+              end
+            end
+          end
+        end
+
         // A registered check still holds for the watched operands of the head
         if (u_scoreboard.met_q[u]) begin
           for (int k = 0; k < NumOperands; k++) begin
@@ -303,51 +311,29 @@ module seq_scoreboard_fv #(
           end
           assert (u_scoreboard.queue_count[u] != 0);
         end
-        if (dirty) begin
-          assert (u_scoreboard.queue_count[u] == 0);
-        end
-
-        // Lists hold distinct valid slots, oldest first
-        for (int i = 0; i < PerUnit; i++) begin
-          if (i < unit_count[u]) begin
-            assert (unit_list[u][i] < NumSlots);
-            assert (slot_valid[unit_list[u][i]]);
-            for (int j = i + 1; j < PerUnit; j++) begin
-              if (j < unit_count[u]) begin
-                assert (slot_older[unit_list[u][j]][unit_list[u][i]]);
-              end
-            end
-            for (int v = 0; v < NumUnits; v++) begin
-              for (int j = 0; j < PerUnit; j++) begin
-                if ((v != u || j != i) && (j < unit_count[v])) begin
-                  assert (unit_list[v][j] != unit_list[u][i]);
-                end
-              end
-            end
-          end
-        end
 
         // Issued micro-ops: same accesses, and nothing older conflicts with them
         for (int i = 0; i < InflightDepth; i++) begin
-          if (i < unit_issued[u]) begin
-            logic [SlotW-1:0] slot;
+          if (ListCountW'(i) < unit_issued[u]) begin
             int unsigned index;
-            slot  = unit_list[u][i];
             index = (u_scoreboard.inflight_rd_ptr[u] + i) % InflightDepth;
             assert (reads_watch(
                 u_scoreboard.inflight_entry[u][index].valid,
                 u_scoreboard.inflight_entry[u][index].region,
                 watch
-            ) == slot_reads[slot]);
+            ) == list_reads[u][i]);
             assert (writes_watch(
                 u_scoreboard.inflight_entry[u][index].valid,
                 u_scoreboard.inflight_entry[u][index].region,
                 watch
-            ) == slot_writes[slot]);
-            for (int t = 0; t < NumSlots; t++) begin
-              if (slot_valid[t] && slot_older[slot][t]) begin
-                assert (!(slot_writes[t] && slot_reads[slot]));
-                assert (!((slot_reads[t] || slot_writes[t]) && slot_writes[slot]));
+            ) == list_writes[u][i]);
+            for (int v = 0; v < NumUnits; v++) begin
+              for (int j = 0; j < PerUnit; j++) begin
+                if ((ListCountW'(j) < unit_count[v]) &&
+                    (list_rank[v][j] < list_rank[u][i])) begin
+                  assert (!(list_writes[v][j] && list_reads[u][i]));
+                  assert (!((list_reads[v][j] || list_writes[v][j]) && list_writes[u][i]));
+                end
               end
             end
           end
@@ -357,28 +343,31 @@ module seq_scoreboard_fv #(
         // retired count plus the older outstanding accesses of the region
         for (int i = 0; i < QueueDepth; i++) begin
           if (i < u_scoreboard.queue_count[u]) begin
-            logic [SlotW-1:0] slot;
             int unsigned index;
+            logic [ListCountW-1:0] position;
             logic [CountW-1:0] writers;
             logic [CountW-1:0] readers;
-            slot  = unit_list[u][unit_issued[u]+i];
+            position = unit_issued[u] + ListCountW'(i);
             index = (u_scoreboard.queue_rd_ptr[u] + i) % QueueDepth;
             assert (reads_watch(
                 u_scoreboard.queue_entry[u][index].access.valid,
                 u_scoreboard.queue_entry[u][index].access.region,
                 watch
-            ) == slot_reads[slot]);
+            ) == list_reads[u][position]);
             assert (writes_watch(
                 u_scoreboard.queue_entry[u][index].access.valid,
                 u_scoreboard.queue_entry[u][index].access.region,
                 watch
-            ) == slot_writes[slot]);
+            ) == list_writes[u][position]);
             writers = u_scoreboard.writes_retired[watch];
             readers = u_scoreboard.reads_retired[watch];
-            for (int t = 0; t < NumSlots; t++) begin
-              if (slot_valid[t] && slot_older[slot][t]) begin
-                writers += slot_writes[t];
-                readers += slot_reads[t] && !slot_writes[t];
+            for (int v = 0; v < NumUnits; v++) begin
+              for (int j = 0; j < PerUnit; j++) begin
+                if ((ListCountW'(j) < unit_count[v]) &&
+                    (list_rank[v][j] < list_rank[u][position])) begin
+                  writers += list_writes[v][j];
+                  readers += list_reads[v][j] && !list_writes[v][j];
+                end
               end
             end
             for (int k = 0; k < NumOperands; k++) begin
@@ -393,7 +382,6 @@ module seq_scoreboard_fv #(
           end
         end
       end
-      assert (total == 0);
 
       // Counts of the watched region
       if (!dirty) begin
@@ -401,10 +389,12 @@ module seq_scoreboard_fv #(
         logic [CountW-1:0] readers;
         writers = u_scoreboard.writes_retired[watch];
         readers = u_scoreboard.reads_retired[watch];
-        for (int t = 0; t < NumSlots; t++) begin
-          if (slot_valid[t]) begin
-            writers += slot_writes[t];
-            readers += slot_reads[t] && !slot_writes[t];
+        for (int v = 0; v < NumUnits; v++) begin
+          for (int j = 0; j < PerUnit; j++) begin
+            if (ListCountW'(j) < unit_count[v]) begin
+              writers += list_writes[v][j];
+              readers += list_reads[v][j] && !list_writes[v][j];
+            end
           end
         end
         assert (u_scoreboard.writes_entered[watch] == writers);
