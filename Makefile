@@ -41,14 +41,21 @@ elab: $(foreach build,$(TOPS),elab-$(build))
 elab-%:
 	$(ELAB_CMD) --top snk_top -f $(RTL_$*)
 
-# Proofs, each bounded or unbounded as its file states
+# Proofs, each bounded or unbounded as its file states. Anything but PASS in
+# every task, a time-out or an undecided induction included, fails the target.
 FORMAL_JOBS := $(basename $(notdir $(wildcard formal/*.sby)))
 
 formal: $(addprefix formal-,$(FORMAL_JOBS))
 
 formal-%:
+	@command -v sby >/dev/null || { echo "formal: sby is not on PATH"; exit 1; }
 	mkdir -p $(BUILD)/formal
+	rm -rf $(BUILD)/formal/$* $(BUILD)/formal/$*_*
 	cd formal && sby -f --prefix $(abspath $(BUILD))/formal/$* $*.sby
+	@found=0; for status in $(BUILD)/formal/$*/status $(BUILD)/formal/$*_*/status; do \
+	  [ -f $$status ] || continue; found=1; \
+	  grep -q '^PASS' $$status || { echo "$$status: $$(cat $$status)"; exit 1; }; \
+	done; [ $$found = 1 ] || { echo "formal-$*: no result"; exit 1; }
 
 clean:
 	rm -rf $(BUILD)

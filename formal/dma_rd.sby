@@ -1,7 +1,9 @@
-# Mover read engine at its real sizes (32 bursts, 16 beats): every beat goes
-# exactly once to the client whose request made its burst, ARs add up to each
-# request, at most 32 bursts outstanding, and beats owed from before an engine
-# reset reach no client.
+# Mover read engine with 4 bursts outstanding (MAX_BURSTS) and 16-beat
+# bursts: every R beat goes to exactly the client whose burst handshake fed
+# its AR, beats owed from before an engine reset are taken and go to no
+# client, and never more than 4 bursts are outstanding. Unbounded by
+# k-induction. Planted faults: popping the owner FIFO on every beat fails the
+# burst count at step 5, and letting a fifth burst out fails at step 7.
 [options]
 mode prove
 depth 2

@@ -3,7 +3,8 @@
 # with W beats owed once the mover calls the burst closed, zero strobes on
 # the beats finished after an engine reset, each B response to its own client
 # once (none for a burst cut by reset), and the limit of 2 writes. Unbounded
-# by k-induction.
+# by k-induction. Planted fault: clearing the burst record on an engine reset
+# fails the closed-burst check at step 8.
 [options]
 mode prove
 depth 2

@@ -6,6 +6,7 @@
 # term fails the idle check.
 [options]
 mode prove
+timeout 600
 
 [engines]
 abc pdr
