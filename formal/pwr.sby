@@ -1,6 +1,7 @@
 # Power controller: no gated domain with work or a busy unit, no sleeping bank
 # that is live or wanted, acceptance only when idle, and only the Q-channel
-# states and moves of the AMBA Low Power Interface (Q_CONTINUE included).
+# states and moves of the AMBA Low Power Interface (Q_CONTINUE included), and
+# an answer in Q_REQUEST, Q_EXIT and Q_CONTINUE within 3 cycles.
 # Unbounded (PDR) at 2 banks; the four domains are the real ones.
 # Checked against a planted fault: QRun accepting without the engine_active
 # term fails the idle check.

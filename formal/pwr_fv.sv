@@ -126,4 +126,22 @@ module pwr_fv
     end
   end
 
+  // The engine answers within three cycles (two synchronizer stages and its
+  // own register) in Q_REQUEST, Q_EXIT and Q_CONTINUE
+  logic [2:0] answer_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !(port_state inside {QRequest, QExit, QContinue})) begin
+      answer_wait <= '0;
+    end else if (answer_wait != '1) begin
+      answer_wait <= answer_wait + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (started && rst_n && (port_state inside {QRequest, QExit, QContinue})) begin
+      assert (answer_wait < 3'd3);
+    end
+  end
+
 endmodule

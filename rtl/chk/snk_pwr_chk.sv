@@ -124,6 +124,22 @@ module snk_pwr_chk
   assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && q_port_q == QContinue |->
                    q_port inside {QContinue, QRun});
 
+  // An answer in Q_REQUEST, Q_EXIT and Q_CONTINUE within three cycles, the
+  // synchronizer's two and the state register's one
+  logic [2:0] answer_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !(q_port inside {QRequest, QExit, QContinue})) begin
+      answer_wait <= '0;
+    end else if (answer_wait != '1) begin
+      answer_wait <= answer_wait + 1'b1;
+    end
+  end
+
+  a_q_answer_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   q_port inside {QRequest, QExit, QContinue} |-> answer_wait < 3'd3);
+
   a_q_run_after_reset :
   assert property (@(posedge clk) disable iff (!rst_n) !rst_n_q |-> qaccept_n && !qdeny);
 
