@@ -127,6 +127,21 @@ module snk_lanes_chk
     end
   end
 
+  // Busy while any micro-op is open, so its clock is never stopped under it
+  logic [$clog2(OUT_DEPTH + 3):0] open_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_count <= '0;
+    end else begin
+      open_count <= open_count + ($bits(open_count))'(uop_valid && uop_ready) -
+          ($bits(open_count))'(retire_valid && open_count != '0);
+    end
+  end
+
+  a_busy_while_open :
+  assert property (@(posedge clk) disable iff (!rst_n) open_count != '0 |-> busy);
+
 endmodule
 
 bind snk_lanes snk_lanes_chk #(
