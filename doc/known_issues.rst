@@ -138,9 +138,21 @@ Weaknesses
 * A region's bank footprint is the union of its producers' banks and is
   cleared only when the region is drained and dead, so a bank can stay awake
   a little longer than its data lives.
-* The scoreboard's unbounded proof covers 2 regions only. At 4 regions the
-  proof is bounded to 9 cycles from reset. The lanes' row queue proof is
-  bounded to 16 cycles on a 4-bit, 8-entry instance.
+* The scoreboard's proof in ``make formal`` is unbounded at 4 regions with
+  2 sources, 1 destination, pending queues of 2 and 1 micro-op in flight per
+  unit. The same proof with 2 destinations and 2 in flight also passed, in
+  about 5 minutes on a loaded machine, so it is left out of the target.
+* The command unit's proof is bounded to 20 cycles on a queue of 2. Its
+  descriptor check is replaced by a stand-in with the same timing and a free
+  code, because the proofs' front end does not read ``$onehot``.
+* The lanes' progress proof is bounded to 27 cycles, so its bound of 23
+  cycles is checked for the first micro-ops after reset only. It uses a
+  stand-in for the datapath with the same latency, a read port that answers
+  after 2 cycles and a write port that is always ready. The cycle bound has no
+  assertion in the lanes' checker, because in the engine it depends on the
+  scratchpad's read latency.
+* The lanes' row queue proof is bounded to 16 cycles on a 4-bit, 8-entry
+  instance.
 * A prime table fill while micro-ops are pending is not tested, and a
   micro-op whose unit field is none of the five is dropped with only a
   checker message.
