@@ -251,7 +251,7 @@ module seq_scoreboard_fv #(
     end
   end
 
-  // Invariants that tie the scoreboard's queues and counters to the table, as
+  // Invariants that tie the scoreboard's queues and counters to the lists, as
   // the basis of the induction run. They slow a bounded run, so they are
   // compiled only on request.
 `ifdef SEQ_FV_INVARIANTS
