@@ -12,6 +12,7 @@
 `include "test_axi_error.svh"
 `include "test_backpressure.svh"
 `include "test_limbs.svh"
+`include "test_capacity.svh"
 `include "test_random.svh"
 
   task automatic run_test(input string name);
@@ -35,6 +36,7 @@
       "accuracy": test_accuracy();
       "backpressure": test_backpressure();
       "all_limbs": test_all_limbs();
+      "capacity_example": test_capacity_example();
       "random": test_random();
       default: fail("tb", $sformatf("no test named %s", name));
     endcase
