@@ -36,7 +36,7 @@
       "accuracy": test_accuracy();
       "backpressure": test_backpressure();
       "all_limbs": test_all_limbs();
-      "capacity_example": test_capacity_example();
+      "capacity": test_capacity();
       "random": test_random();
       default: fail("tb", $sformatf("no test named %s", name));
     endcase

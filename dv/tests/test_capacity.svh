@@ -1,6 +1,6 @@
 // The second example of the Capacity section at its workspace boundary
 
-  task automatic test_capacity_example();
+  task automatic test_capacity();
     job_t jobs[$];
     job_t job;
     int handle;
@@ -15,7 +15,7 @@
     codes[0] = constant("ERR_NONE");
     codes[1] = spills ? constant("ERR_CAPACITY") : constant("ERR_NONE");
 
-    watchdog.set_budget(4_000_000, "capacity_example");
+    watchdog.set_budget(4_000_000, "capacity");
     mem.set_latency(random.range(20, 120), random.range(10, 60));
     mem.set_stalls(random.range(0, 20), random.range(0, 20), random.range(0, 20), random.range(0, 20),
                    random.range(0, 20));
