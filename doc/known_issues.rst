@@ -163,3 +163,13 @@ Weaknesses
   the scratchpad therefore cannot hold the full build's 2^21 words, and the
   16-lane rows (top-l16-rotsum, top-l16-conv) run with half of them. The
   documents do not state this limit.
+* The command unit's checker assertion ``a_record_tracked`` casts the count
+  of descriptors awaiting their record to the width of its index before it
+  compares it with the 32 entries tracked, so it can never fail. A count past
+  32 would show only as a record out of order. Comparing the full-width
+  count with JobQueueDepth + 1 (the specification's 17 entries between
+  RING_HEAD and CPL_INDEX) would close it.
+* No row of the test lists sets ``SNK_RAM_STRICT_READ``, so flop arrays other
+  than the key directory still return their last word after its valid cycle.
+  The expander's unit test and the reduced build's rotsum and conv tests
+  passed with it set.
