@@ -30,7 +30,7 @@
 
   // Run time goes with rotations times limbs, about 2,200 cycles each on the full build and
   // five times that on the reduced one. A seed's jobs share this budget.
-  localparam int unsigned RotationLimbBudget = 200;
+  localparam int unsigned RotationLimbBudget = 240;
   localparam int unsigned MaxLayerRotations = 40;
 
   // Limb slots of the scratchpad at N = 2^12. On a small scratchpad (64 slots in the reduced
@@ -101,8 +101,14 @@
   function automatic void draw_layer(inout draw_t draw, input draw_t previous, input bit follow,
                                      input bit feeds_layer, input int unsigned budget);
     draw_t trial;
-    for (int attempt = 0; attempt < 200; attempt++) begin
+    int unsigned kernel = random.chance(25) ? 1 : (random.chance(65) ? 3 : 5);
+    for (int attempt = 0; attempt < 300; attempt++) begin
       trial = draw;
+
+      // The drawn kernel first, then smaller ones, because a small kernel fits the budget best
+      if (attempt == 100 && kernel == 5) kernel = 3;
+      if (attempt == 200) kernel = 1;
+      trial.kernel = kernel;
       if (follow) begin
         trial.height = previous.height / previous.stride;
         trial.width = previous.width / previous.stride;
@@ -114,14 +120,9 @@
         trial.height = pick_power(2, 16);
         trial.width = pick_power(2, 16);
       end
-      case (random.range(0, 2))
-        0: trial.kernel = 1;
-        1: trial.kernel = 3;
-        default: trial.kernel = 5;
-      endcase
       trial.stride = (trial.height >= 2 && trial.width >= 2 && random.chance(50)) ? 2 : 1;
       trial.channels_out = trial.depthwise ? trial.channels_in : pick_power(1, 16);
-      if (feeds_layer && trial.channels_out < (trial.gap * trial.stride) ** 2 && attempt < 150)
+      if (feeds_layer && trial.channels_out < (trial.gap * trial.stride) ** 2 && attempt % 100 < 75)
         continue;
       if (layer_fits(trial, budget)) begin
         draw = trial;
