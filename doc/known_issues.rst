@@ -149,5 +149,19 @@ Weaknesses
 * The full scratchpad (64 banks of 512 rows) does not synthesize on the
   build machine, which runs out of memory, so its timing is taken from the
   reduced build's layout only.
+* The random test (rows top-random-s* and top-red-random-s*) draws jobs at
+  N = 2^12 only, to keep each row to a few minutes, and draws no KEYDIR,
+  ALIGN, bus error or abort. Its draw is weighted by the model's own
+  CAPACITY prediction, so four in five jobs that the model says do not fit
+  are drawn again. A job that reads another job's output is checked bit for
+  bit but not decoded.
+* The model reads three points of the capacity rule that its text leaves
+  open. A call is keyed when any directory entry of the call has a Galois
+  element other than 1, so a conjugation counts. "That sum" of the spilled
+  placement is the running total, compared with the last source slot by
+  quotient. A ROTSUM that rescales at level 0 ends with LEVEL, not CAPACITY.
+* top-red-vl-all_limbs, the Verilator run of top-red-all_limbs, stays in
+  ``dv/known_failures.txt`` because it has not been run since the test began
+  to expect CAPACITY on the reduced build.
 * Mutant M07's equivalence proof holds for the three parameter sets proved.
   A larger scratchpad would need the proof again.
