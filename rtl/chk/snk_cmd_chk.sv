@@ -306,7 +306,7 @@ module snk_cmd_chk
   assert property (@(posedge clk) disable iff (!rst_n) !status_busy || post_now |-> !taken_any);
 
   a_record_tracked :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(TrackW'(taken_wr - taken_rd)) < Tracked);
+  assert property (@(posedge clk) disable iff (!rst_n) (TrackW + 1)'(taken_wr - taken_rd) <= JobQueueDepth + 1);
 
 endmodule
 
