@@ -150,6 +150,7 @@ module snk_seq_expand_setup
   logic      [AxiDataW-1:0] beat_buf;
   logic                     entry_valid;
   logic      [AxiDataW-1:0] entry_data;
+  logic      [        31:0] conv_words;
   logic                     beat_end;
   logic                     multi_done;
 
@@ -221,6 +222,7 @@ module snk_seq_expand_setup
   logic [31:0] dir_galois_raw;
 
   assign dir_galois_raw = entry_data[KeydirEntryW*sub+KeydirGalois+:32];
+  assign conv_words = entry_data[ConvEntryW*sub+ConvWords+:32];
   assign dir_en = ((state == SuDirRsp) && entry_valid && dir_entry_index < cfg.rotations) ||
       (state == SuKeyFetch) || (state == SuDirFill);
   assign dir_we = (state == SuDirRsp) || (state == SuDirFill);
@@ -551,18 +553,18 @@ module snk_seq_expand_setup
         // ModUp tables of the digits, then ModDown, then rescale; rows are whole LANES groups
         SuConvRsp: begin
           if (entry_valid && !(count == '0 && sub < phase) && conv_entry < dnum + CountW'(2)) begin
-            if (entry_data[ConvEntryW*sub+ConvWords+:32] > (32'd1 << (cfg.log_n - LogNW'(LogTablesPerSlot)))) begin
+            if (conv_words > (32'd1 << (cfg.log_n - LogNW'(LogTablesPerSlot)))) begin
               cfg.tables_small <= 1'b0;
             end
             if (conv_entry < dnum) begin
               cfg.table_addr[conv_entry[2:0]] <= entry_data[ConvEntryW*sub+ConvAddr+:AxiAddrW];
-              cfg.table_rows[conv_entry[2:0]] <= LimbRowW'(entry_data[ConvEntryW*sub+ConvWords+:32] >> LogLanes);
+              cfg.table_rows[conv_entry[2:0]] <= LimbRowW'(conv_words >> LogLanes);
             end else if (conv_entry == dnum) begin
               cfg.table_addr[TableModDown] <= entry_data[ConvEntryW*sub+ConvAddr+:AxiAddrW];
-              cfg.table_rows[TableModDown] <= LimbRowW'(entry_data[ConvEntryW*sub+ConvWords+:32] >> LogLanes);
+              cfg.table_rows[TableModDown] <= LimbRowW'(conv_words >> LogLanes);
             end else begin
               cfg.table_addr[TableRescale] <= entry_data[ConvEntryW*sub+ConvAddr+:AxiAddrW];
-              cfg.table_rows[TableRescale] <= LimbRowW'(entry_data[ConvEntryW*sub+ConvWords+:32] >> LogLanes);
+              cfg.table_rows[TableRescale] <= LimbRowW'(conv_words >> LogLanes);
             end
           end
           if (beat_end) begin
