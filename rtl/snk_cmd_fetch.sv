@@ -44,10 +44,13 @@ module snk_cmd_fetch
 
   localparam int unsigned Depth = DEPTH;
   localparam int unsigned SlotW = $clog2(Depth);
+
+  // The queue's pointers wrap, so its depth must be a power of two
+  if (Depth != (1 << SlotW)) begin : g_depth_check
+    $error("snk_cmd_fetch: DEPTH %0d is not a power of two", Depth);
+  end
   localparam int unsigned LevelW = SlotW + 1;
   localparam int unsigned BeatsW = $clog2(MaxBurstBeats + 1);
-  localparam int unsigned PosFlagIrq = 8;
-  localparam int unsigned PosTag = 32;
 
   // Entry bookkeeping carried through the check
   typedef struct packed {
@@ -212,8 +215,8 @@ module snk_cmd_fetch
   err_e   checked_code;
 
   assign entry_in.slot  = write_slot;
-  assign entry_in.tag   = ring_rd.rsp_data[PosTag+:32];
-  assign entry_in.irq   = ring_rd.rsp_data[PosFlagIrq];
+  assign entry_in.tag   = ring_rd.rsp_data[DescTag+:32];
+  assign entry_in.irq   = ring_rd.rsp_data[DescFlagIrq];
   assign entry_in.index = head_q;
 
   snk_cmd_check #(

@@ -58,6 +58,11 @@ module snk_dma_rd
   localparam int unsigned SourceLoad = 2;
   localparam int unsigned PtrW = $clog2(MAX_BURSTS);
 
+  // The burst table's pointers wrap, so its depth must be a power of two
+  if (MAX_BURSTS != (1 << PtrW)) begin : g_bursts_check
+    $error("snk_dma_rd: MAX_BURSTS %0d is not a power of two", MAX_BURSTS);
+  end
+
   // Control read splitters
   logic [SourceSlots-1:0]               src_valid;
   logic [SourceSlots-1:0]               src_ready;

@@ -70,6 +70,11 @@ module snk_dma_wr
   localparam int unsigned BufPtrW = $clog2(BufBeats);
   localparam int unsigned RspPtrW = $clog2(MAX_WRITES);
 
+  // The response table's pointers wrap, so its depth must be a power of two
+  if (MAX_WRITES != (1 << RspPtrW)) begin : g_writes_check
+    $error("snk_dma_wr: MAX_WRITES %0d is not a power of two", MAX_WRITES);
+  end
+
   // Cold reset: rst_n low for the whole history window, whatever the start state
   logic [COLD_RESET_CYCLES-1:0] reset_history;
   logic                         cold;
