@@ -1,6 +1,7 @@
 // Single-port RAM wrapper with retention sleep. Read data comes one cycle
 // after the access and, for an array of more than 4096 bits, is valid in that
-// cycle only. After sleep is released the array is awake again WAKE_CYCLES
+// cycle only (in simulation also for an array built with SIM_STRICT_READ).
+// After sleep is released the array is awake again WAKE_CYCLES
 // later; it must see no access while awake is low. With SNK_ASAP7_MACROS such
 // an array is tiled from the PDK's fakeram7 macros, and smaller arrays stay
 // flops.
@@ -123,9 +124,9 @@ module snk_ram_1rw #(
 `ifdef SYNTHESIS
     assign rdata = read_word;
 `else
-    // A macro-sized array drives unknown read data from the second cycle after
-    // a read, as the macros do, so that a requester which relies on the held
-    // word shows up in simulation of every build, not only with the macros.
+    // A macro-sized array, or one marked strict, drives unknown read data from
+    // the second cycle after a read, as the macros do, so that a requester
+    // which relies on the held word shows up in simulation of every build.
     logic read_q;
 
     always_ff @(posedge clk) begin

@@ -51,7 +51,7 @@ module snk_seq_plan
   localparam int unsigned PoolW = PoolIdxW;
 
   // Slot counts are kept wide enough that no walk wraps. The largest pools
-  // (2·O·n outputs, 2·O·k special accumulators) reach 4,096 slots each.
+  // (2·O·n outputs, 2·I·k special accumulators) reach 4,096 slots each.
   localparam int unsigned PlanW = SlotW + 3;
 
   typedef enum logic [1:0] {
