@@ -50,11 +50,15 @@ module tb;
                                           input logic [127:0] m);
     logic [127:0] result;
     logic [127:0] square;
+    logic [ 39:0] bits;
     result = 1;
     square = base % m;
-    for (int i = 0; i < 40; i++) begin
-      if (exponent[i]) result = mulmod(result, square, m);
+    bits   = exponent[39:0];
+    // A loop of unknown length, so Verilator does not unroll 40 wide products
+    while (bits != 0) begin
+      if (bits[0]) result = mulmod(result, square, m);
       square = mulmod(square, square, m);
+      bits   = bits >> 1;
     end
     return result;
   endfunction
