@@ -1,60 +1,74 @@
 #!/usr/bin/env bash
-# Compile and run one testbench in Poppy ("sim", the team's simulator) or Verilator.
-# usage: sim.sh sim|verilator BUILD_DIR TOP SEED FILE_LIST [C_FILE...] [+PLUSARG...] [-GNAME=VALUE...]
-# +RANDOM_START=MODULE starts every variable under MODULE from a value drawn from the seed
+# Build and run a testbench in Poppy ("sim", the team's simulator) or Verilator.
+# usage: sim.sh build sim|verilator MODEL_DIR TOP FILE_LIST [C_FILE...] [-GNAME=VALUE...] [+define+NAME...]
+#        sim.sh run sim|verilator MODEL_DIR TOP SEED FILE_LIST [C_FILE...] [-G...] [+define+...] [+PLUSARG...]
+# A run takes the row's whole line; Verilator keeps only the plusargs, Poppy compiles again.
+# +RANDOM_START=MODULE starts every variable under MODULE from a value drawn from the seed.
 set -euo pipefail
 
-simulator=$1
-build=$2
-top=$3
-seed=$4
-file_list=$5
-shift 5
+step=$1
+simulator=$2
+model=$3
+top=$4
+shift 4
+seed=""
+if [[ "$step" == run ]]; then
+  seed=$1
+  shift
+fi
+file_list=$1
+shift
 
 c_files=()
 plusargs=()
 params=()
+defines=()
 random_start=""
 for word in "$@"; do
   case "$word" in
     +RANDOM_START=*) random_start=${word#+RANDOM_START=} ;;
+    +define+*) defines+=("$word") ;;
     +*) plusargs+=("$word") ;;
     -G*) params+=("$word") ;;
     *) c_files+=("$word") ;;
   esac
 done
 
-mkdir -p "$build"
+mkdir -p "$model"
 root=$(pwd)
 c_include=(-I"$root/sw/include" -I"$root/dv/model")
+jobs=${SIM_BUILD_JOBS:-$(nproc)}
 
-case "$simulator" in
-  sim | poppy)
+case "$simulator:$step" in
+  sim:build | poppy:build)
+    # Poppy compiles at every run in a few seconds; this catches a compile error once
+    poppy elab --top "$top" --c-include "$root/sw/include" --c-include "$root/dv/model" \
+      "${params[@]}" "${defines[@]}" -f "$file_list" "${c_files[@]}"
+    ;;
+  sim:run | poppy:run)
     start_options=()
     if [[ -n "$random_start" ]]; then
       start_options=(--two-state=random:"$seed" --two-state-module "$random_start")
     fi
-    poppy sim --cache "$build/cache" --top "$top" --seed "$seed" \
+    poppy sim --top "$top" --seed "$seed" \
       --c-include "$root/sw/include" --c-include "$root/dv/model" \
-      "${start_options[@]}" "${params[@]}" -f "$file_list" "${c_files[@]}" "${plusargs[@]}" +SEED="$seed"
+      "${start_options[@]}" "${params[@]}" "${defines[@]}" -f "$file_list" "${c_files[@]}" \
+      "${plusargs[@]}" +SEED="$seed"
     ;;
-  verilator)
-    # Verilator already starts from random values (+verilator+rand+reset+2 below)
-    verilator_params=()
-    for param in "${params[@]}"; do
-      verilator_params+=("-G${param#-G}")
-    done
-    verilator --binary --timing --assert -O2 -j "$(nproc)" \
+  verilator:build)
+    verilator --binary --timing --assert -O2 -j "$jobs" \
       -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
       --x-assign unique --x-initial unique \
-      --top-module "$top" -Mdir "$build/obj" \
+      --top-module "$top" -Mdir "$model/obj" \
       -CFLAGS "-O1 ${c_include[*]}" \
-      "${verilator_params[@]}" -f "$file_list" "${c_files[@]}" >"$build/build.log" 2>&1 ||
-      { tail -40 "$build/build.log"; exit 1; }
-    "$build/obj/V$top" +verilator+seed+"$seed" +verilator+rand+reset+2 "${plusargs[@]}" +SEED="$seed"
+      "${params[@]}" "${defines[@]}" -f "$file_list" "${c_files[@]}"
+    ;;
+  verilator:run)
+    # Verilator starts every run from random values, whatever RANDOM_START says
+    "$model/obj/V$top" +verilator+seed+"$seed" +verilator+rand+reset+2 "${plusargs[@]}" +SEED="$seed"
     ;;
   *)
-    echo "sim.sh: unknown simulator $simulator" >&2
+    echo "sim.sh: unknown simulator or step $simulator $step" >&2
     exit 2
     ;;
 esac
