@@ -1,19 +1,26 @@
 #!/usr/bin/env python3
-"""Run the test list in parallel and print one line per test and a summary."""
+"""Build each test configuration once, run its rows from that build, longest first."""
 
 import argparse
-import concurrent.futures
+import hashlib
 import os
 import pathlib
 import re
 import signal
 import subprocess
 import sys
+import threading
 import time
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
 
 # A test passes only when it exits 0, prints its pass line and reports no error
 FAIL_PATTERNS = re.compile(r"TEST FAILED|%Error|^ERROR|Assertion failed|^FAIL\b|^[\w-]+: FAIL(ED)?\b|Error:", re.MULTILINE)
 PASS_PATTERN = re.compile(r"^(TEST PASSED|PASS\b|[\w-]+: PASS(ED)?\b)", re.MULTILINE)
+
+# Costs in seconds of work not yet measured
+DEFAULT_RUN_COST = 60.0
+DEFAULT_BUILD_COST = {"verilator": 600.0}
 
 
 def read_list(path):
@@ -36,27 +43,197 @@ def read_known(path):
     return known
 
 
-def run_one(row, build, timeout):
-    name, simulator, top, seed, file_list, *rest = row
-    test_build = build / name
-    test_build.mkdir(parents=True, exist_ok=True)
-    log = test_build / "run.log"
-    command = ["tools/sim.sh", simulator, str(test_build), top, seed, file_list, *rest]
-    start = time.time()
-    # Each test runs in its own process group, so a time-out ends the simulator too
-    process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                               text=True, errors="replace", start_new_session=True)
-    try:
-        output, _ = process.communicate(timeout=timeout)
-        code = process.returncode
-    except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        output, _ = process.communicate()
-        output += f"\nwall-clock limit of {timeout} s reached\n"
-        code = -1
-    log.write_text(output)
-    passed = code == 0 and PASS_PATTERN.search(output) and not FAIL_PATTERNS.search(output)
-    return name, bool(passed), time.time() - start, log
+def read_times(path):
+    """Seconds of CPU time per row name and per build label, from an earlier run."""
+    times = {}
+    if path and pathlib.Path(path).exists():
+        for line in pathlib.Path(path).read_text().splitlines():
+            fields = line.split("#", 1)[0].split()
+            if len(fields) == 2:
+                times[fields[0]] = float(fields[1])
+    return times
+
+
+def build_words(words):
+    """The words of a row that select its build: C files, parameters and defines."""
+    return [word for word in words if not word.startswith("+") or word.startswith("+define+")]
+
+
+class Config:
+    """One build: simulator, top, file list, C files, parameters and defines."""
+
+    def __init__(self, simulator, top, file_list, words):
+        self.simulator = simulator
+        self.top = top
+        self.file_list = file_list
+        self.words = words
+        self.rows = []
+        text = " ".join([simulator, top, file_list, *words])
+        digest = hashlib.sha1(text.encode()).hexdigest()[:8]
+        where = pathlib.PurePath(file_list).with_suffix("").as_posix().removeprefix("dv/").replace("/", "-")
+        self.label = f"{simulator}-{top}-{where}-{digest}"
+        self.state = None
+        self.log = None
+
+
+class Task:
+    def __init__(self, kind, name, cost, config, row=None):
+        self.kind = kind
+        self.name = name
+        self.cost = cost
+        self.config = config
+        self.row = row
+        self.priority = cost
+
+
+def run_logged(command, log, timeout, env=None):
+    """Run a command into a log; returns (exit code or None past the limit, CPU seconds)."""
+    with open(log, "w") as output:
+        # A process group of its own, so a time-out also ends the compilers or the simulator
+        process = subprocess.Popen(command, cwd=ROOT, stdout=output, stderr=subprocess.STDOUT,
+                                   start_new_session=True, env=env)
+        expired = threading.Event()
+
+        def expire():
+            expired.set()
+            try:
+                os.killpg(process.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+
+        timer = threading.Timer(timeout, expire)
+        timer.start()
+        _, status, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(status)
+    if expired.is_set():
+        with open(log, "a") as output:
+            output.write(f"\nwall-clock limit of {timeout} s reached\n")
+        return None, usage.ru_utime + usage.ru_stime
+    return process.returncode, usage.ru_utime + usage.ru_stime
+
+
+class Runner:
+    def __init__(self, args, rows, known, times):
+        self.args = args
+        self.known = known
+        self.build = pathlib.Path(args.build).resolve()
+        self.lock = threading.Condition()
+        self.free = args.jobs
+        self.ready = []
+        self.running = 0
+        self.results = {}
+        self.measured = {}
+        self.passed = self.failed = self.expected = 0
+
+        configs = {}
+        for row in rows:
+            name, simulator, top, seed, file_list, *words = row
+            config = Config(simulator, top, file_list, build_words(words))
+            config = configs.setdefault(config.label, config)
+            config.rows.append(row)
+        self.configs = list(configs.values())
+
+        # A build's priority is its own cost plus its longest row, so the builds
+        # that gate long runs start first
+        for config in self.configs:
+            row_costs = [times.get(row[0], DEFAULT_RUN_COST) for row in config.rows]
+            default = DEFAULT_BUILD_COST.get(config.simulator, 5.0)
+            task = Task("build", config.label, times.get(config.label, default), config)
+            task.priority = task.cost + max(row_costs)
+            config.runs = [Task("run", row[0], cost, config, row) for row, cost in zip(config.rows, row_costs)]
+            self.ready.append(task)
+
+    def pick(self):
+        self.ready.sort(key=lambda task: task.priority, reverse=True)
+        return self.ready.pop(0)
+
+    def start(self):
+        threads = []
+        with self.lock:
+            while self.ready or self.running:
+                while self.ready and self.free > 0:
+                    task = self.pick()
+                    self.free -= 1
+                    self.running += 1
+                    thread = threading.Thread(target=self.work, args=(task,))
+                    thread.start()
+                    threads.append(thread)
+                self.lock.wait()
+        for thread in threads:
+            thread.join()
+
+    def work(self, task):
+        try:
+            if task.kind == "build":
+                self.do_build(task)
+            else:
+                self.do_run(task)
+        finally:
+            with self.lock:
+                self.free += 1
+                self.running -= 1
+                self.lock.notify_all()
+
+    def do_build(self, task):
+        config = task.config
+        folder = self.build / "models" / config.label
+        folder.mkdir(parents=True, exist_ok=True)
+        log = folder / "build.log"
+        command = ["tools/sim.sh", "build", config.simulator, str(folder), config.top, config.file_list,
+                   *config.words]
+        env = dict(os.environ, SIM_BUILD_JOBS=str(self.args.build_jobs))
+        start = time.time()
+        code, cpu = run_logged(command, log, self.args.build_timeout, env)
+        config.state = "built" if code == 0 else "failed"
+        config.log = log
+        config.folder = folder
+        seconds = time.time() - start
+        with self.lock:
+            self.measured[config.label] = cpu
+            state = "BUILT" if code == 0 else "NOBUILD"
+            print(f"{state:7} {config.label} ({seconds:.0f} s, {cpu:.0f} s CPU, {log})", flush=True)
+            if code != 0:
+                tail = log.read_text(errors="replace").splitlines()[-15:]
+                print("\n".join("        " + line for line in tail), flush=True)
+            self.ready.extend(config.runs)
+
+    def do_run(self, task):
+        config = task.config
+        name, simulator, top, seed, file_list, *words = task.row
+        folder = self.build / name
+        folder.mkdir(parents=True, exist_ok=True)
+        log = folder / "run.log"
+        start = time.time()
+        if config.state != "built":
+            log.write_text(f"build of {config.label} failed, see {config.log}\n")
+            ok, cpu = False, 0.0
+        else:
+            command = ["tools/sim.sh", "run", simulator, str(config.folder), top, seed, file_list, *words]
+            code, cpu = run_logged(command, log, self.args.timeout)
+            output = log.read_text(errors="replace")
+            ok = code == 0 and bool(PASS_PATTERN.search(output)) and not FAIL_PATTERNS.search(output)
+        self.report(name, ok, time.time() - start, cpu, log)
+
+    def report(self, name, ok, seconds, cpu, log):
+        with self.lock:
+            self.measured[name] = cpu
+            if name in self.known:
+                state = "XPASS" if ok else "XFAIL"
+                if ok:
+                    self.failed += 1
+                else:
+                    self.expected += 1
+            else:
+                state = "PASS" if ok else "FAIL"
+                if ok:
+                    self.passed += 1
+                else:
+                    self.failed += 1
+            print(f"{state:7} {name} ({seconds:.0f} s, {cpu:.0f} s CPU, {log})", flush=True)
+            if state in ("FAIL", "XPASS"):
+                tail = log.read_text(errors="replace").splitlines()[-15:]
+                print("\n".join("        " + line for line in tail), flush=True)
 
 
 def main():
@@ -64,43 +241,46 @@ def main():
     parser.add_argument("--list", default="dv/tests.txt")
     parser.add_argument("--known", default="dv/known_failures.txt")
     parser.add_argument("--build", default="build/tests")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2, help="builds and runs at once")
+    parser.add_argument("--build-jobs", type=int, default=0, help="compiler jobs of one build (default jobs/2)")
+    parser.add_argument("--timeout", type=int, default=900, help="seconds for one run")
+    parser.add_argument("--build-timeout", type=int, default=3600, help="seconds for one build")
+    parser.add_argument("--times", default="dv/test_times.txt", help="CPU seconds of an earlier run, for the order")
+    parser.add_argument("--save-times", default="", help="write this run's CPU seconds here")
     parser.add_argument("--only", default="", help="regular expression on test names")
     args = parser.parse_args()
+    if args.build_jobs <= 0:
+        args.build_jobs = max(1, args.jobs // 2)
 
     rows = [row for row in read_list(args.list) if re.search(args.only, row[0])]
-    known = read_known(args.known)
-    build = pathlib.Path(args.build)
     if not rows:
         print("no tests selected")
         return 1
 
-    passed = failed = expected = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, row, build, args.timeout) for row in rows]
-        for future in concurrent.futures.as_completed(futures):
-            name, ok, seconds, log = future.result()
-            if name in known:
-                state = "XPASS" if ok else "XFAIL"
-                if ok:
-                    failed += 1
-                else:
-                    expected += 1
-            else:
-                state = "PASS" if ok else "FAIL"
-                if ok:
-                    passed += 1
-                else:
-                    failed += 1
-            print(f"{state:5} {name} ({seconds:.0f} s, {log})", flush=True)
-            if state in ("FAIL", "XPASS"):
-                tail = log.read_text().splitlines()[-15:]
-                print("\n".join("      " + line for line in tail), flush=True)
+    start = time.time()
+    runner = Runner(args, rows, read_known(args.known), read_times(args.times))
+    runner.start()
+    wall = time.time() - start
+    for row in rows:
+        if row[0] not in runner.measured:
+            print(f"FAIL    {row[0]} (never ran)")
+            runner.failed += 1
 
-    print(f"known failures, not counted: {expected}")
-    print(f"{passed} passed, {failed} failed")
-    return 0 if failed == 0 else 1
+    build_cpu = sum(runner.measured.get(config.label, 0.0) for config in runner.configs)
+    run_cpu = sum(runner.measured.get(row[0], 0.0) for row in rows)
+    print(f"known failures, not counted: {runner.expected}")
+    print(f"{len(runner.configs)} builds, {len(rows)} rows: {wall:.0f} s wall, "
+          f"{build_cpu:.0f} s CPU in builds, {run_cpu:.0f} s CPU in runs")
+    print(f"{runner.passed} passed, {runner.failed} failed")
+
+    if args.save_times:
+        times = read_times(args.times)
+        times.update(runner.measured)
+        lines = ["# CPU seconds per row and per build, written by dv/run_tests.py --save-times;",
+                 "# the runner reads them to start the longest work first"]
+        lines += [f"{name} {seconds:.0f}" for name, seconds in sorted(times.items())]
+        pathlib.Path(args.save_times).write_text("\n".join(lines) + "\n")
+    return 0 if runner.failed == 0 else 1
 
 
 if __name__ == "__main__":
