@@ -182,6 +182,27 @@ module snk_spad
       .grant      (grant)
   );
 
+  // Write crossbar. Each granted writer ORs its halves into the half-banks
+  // they name. Indexing by target, rather than letting every bank scan every
+  // writer, is the same logic in synthesis and far less code in Verilator.
+  localparam int unsigned Targets = 2 ** TargetW;
+
+  logic [HalfW-1:0] half_write_data[Targets];
+
+  always_comb begin
+    for (int t = 0; t < Targets; t++) begin
+      half_write_data[t] = '0;
+    end
+    for (int p = ReadPorts; p < Ports; p++) begin
+      for (int s = 0; s < 2; s++) begin
+        if (grant[p]) begin
+          half_write_data[head_target[p][s]] = half_write_data[head_target[p][s]]
+              | head_data[p][s*HalfW+:HalfW];
+        end
+      end
+    end
+  end
+
   // Banks; half_access is observed by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic [BANKS-1:0][1:0]            half_access;
@@ -203,7 +224,7 @@ module snk_spad
         .grant      (grant),
         .port_target(head_target),
         .port_addr  (head_addr),
-        .port_data  (head_data),
+        .write_data ({half_write_data[2*b+1], half_write_data[2*b]}),
         .sleep      (pwr.bank_sleep[b]),
         .ready      (bank_ready[b]),
         .half_access(half_access[b]),

@@ -18,10 +18,10 @@ module snk_spad_bank
     input logic clk,
     input logic rst_n,
 
-    input logic [PORTS-1:0]                           grant,
-    input logic [PORTS-1:0][        1:0][TargetW-1:0] port_target,
-    input logic [PORTS-1:0][        1:0][RowBits-1:0] port_addr,
-    input logic [PORTS-1:0][2*HalfW-1:0]              port_data,
+    input logic [PORTS-1:0]                         grant,
+    input logic [PORTS-1:0][      1:0][TargetW-1:0] port_target,
+    input logic [PORTS-1:0][      1:0][RowBits-1:0] port_addr,
+    input logic [      1:0][HalfW-1:0]              write_data,
 
     input  logic                  sleep,
     output logic                  ready,
@@ -51,20 +51,17 @@ module snk_spad_bank
     logic               hit;
     logic               hit_write;
     logic [RowBits-1:0] hit_addr;
-    logic [  HalfW-1:0] hit_data;
 
     always_comb begin
       hit       = 1'b0;
       hit_write = 1'b0;
       hit_addr  = '0;
-      hit_data  = '0;
       for (int i = 0; i < PORTS; i++) begin
         for (int s = 0; s < 2; s++) begin
           if (grant[i] && port_target[i][s] == Self) begin
             hit       = 1'b1;
             hit_write = PORT_WRITE[i];
             hit_addr  = hit_addr | port_addr[i][s];
-            hit_data  = hit_data | (PORT_WRITE[i] ? port_data[i][s*HalfW+:HalfW] : '0);
           end
         end
       end
@@ -93,7 +90,7 @@ module snk_spad_bank
     always_ff @(posedge clk) begin
       if (hit) begin
         addr_q <= hit_addr;
-        data_q <= hit_data;
+        data_q <= write_data[hb];
       end
     end
 

@@ -132,10 +132,15 @@ module snk_spad_port
       entry_addr[0]   <= entry_addr[1];
       entry_data[0]   <= entry_data[1];
     end
-    if (push) begin
-      entry_target[valid_after_pop[0]] <= new_target;
-      entry_addr[valid_after_pop[0]]   <= new_addr;
-      entry_data[valid_after_pop[0]]   <= req_data;
+    if (push && !valid_after_pop[0]) begin
+      entry_target[0] <= new_target;
+      entry_addr[0]   <= new_addr;
+      entry_data[0]   <= req_data;
+    end
+    if (push && valid_after_pop[0]) begin
+      entry_target[1] <= new_target;
+      entry_addr[1]   <= new_addr;
+      entry_data[1]   <= req_data;
     end
   end
 
