@@ -56,8 +56,11 @@ case "$simulator:$step" in
       "${plusargs[@]}" +SEED="$seed"
     ;;
   verilator:build)
+    # Split long functions and keep wide copies as loops: the C++ compile of the
+    # full top took a third less CPU time with these three options
     verilator --binary --timing --assert -O2 -j "$jobs" \
       -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+      --output-split-cfuncs 3000 --expand-limit 8 --reloop-limit 8 \
       --x-assign unique --x-initial unique \
       --top-module "$top" -Mdir "$model/obj" \
       -CFLAGS "-O1 ${c_include[*]}" \
