@@ -95,16 +95,16 @@ Not built yet
 Weaknesses
 ----------
 
-* A Verilator build of the top-level testbench takes about 30 minutes of
-  wall time for the full build and 17 for the reduced one on a loaded 8-core
-  machine, and the test runner rebuilds it for every row. CI therefore runs
-  the top-level tests in the simulator only, and their Verilator rows are
-  kept in ``dv/tests_verilator.txt``. Every one of them was run once against
-  a single build, before the dispatcher's queues were deepened: all passed
-  except those that fail in the simulator too, key streaming (then missing
-  its target in both) and the accuracy run, which was stopped unfinished.
-  The key-streaming row passed again in Verilator on the current RTL, with
-  the simulator's figures.
+* ``make test`` runs the top-level tests in Verilator from one build of the
+  full top and one of the reduced top. On an 8-core machine loaded about
+  five times over, those builds took 352 and 259 CPU-seconds, and the 39
+  Verilator rows 955 CPU-seconds in all, top-vl-keystream being the longest
+  at 168. The testbench's class ``snk_bench`` took about 120 of those
+  CPU-seconds in a profiled reduced build, because each register access of
+  a test expands the AXI4-Lite driver's task in place.
+* A simulator run that reaches the runner's wall-clock limit while it
+  compiles its C files leaves the compiler's temporary files in the top
+  folder of the clone.
 * A CI run (``.ci/run``) took 31 minutes on an 8-core machine, against an
   aim of ten. Its long poles are top-accuracy, which runs to the test
   runner's limit of 900 s, and ``make mutants``, which took 394 s.
