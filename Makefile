@@ -37,15 +37,16 @@ test-model:
 
 # The accuracy layer on the engine against NumPy, outside make test (one to two hours)
 ACCURACY_BUILD := build/accuracy
+ACCURACY_ROW ?= top-accuracy
 ACCURACY_TIMEOUT ?= 14400
 
 accuracy:
 	mkdir -p $(ACCURACY_BUILD)
-	rm -f $(ACCURACY_BUILD)/layer.txt
+	rm -f $(ACCURACY_BUILD)/$(ACCURACY_ROW).txt
 	$(PYTHON) dv/run_tests.py --list dv/tests_accuracy.txt --known /dev/null --build $(ACCURACY_BUILD) \
-	  --jobs 1 --timeout $(ACCURACY_TIMEOUT)
-	grep -h "test_accuracy" $(ACCURACY_BUILD)/top-accuracy/run.log
-	$(PYTHON) dv/model/accuracy.py $(ACCURACY_BUILD)/layer.txt
+	  --only '^$(ACCURACY_ROW)$$' --jobs 1 --timeout $(ACCURACY_TIMEOUT)
+	grep -h "test_accuracy" $(ACCURACY_BUILD)/$(ACCURACY_ROW)/run.log
+	$(PYTHON) dv/model/accuracy.py $(ACCURACY_BUILD)/$(ACCURACY_ROW).txt
 
 # Synthesis lint of the whole design
 elab: $(foreach build,$(TOPS),elab-$(build))

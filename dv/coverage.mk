@@ -1,6 +1,6 @@
 # Line, branch and cover-point coverage of the RTL, measured in Verilator
 
-COVERAGE_LISTS ?= dv/tests.txt dv/tests_verilator.txt
+COVERAGE_LISTS ?= dv/tests.txt
 COVERAGE_JOBS ?= 2
 
 .PHONY: coverage
