@@ -58,7 +58,7 @@ module snk_seq_expand
   logic      [LogScaleW-1:0] kernel_log_scale;
   logic      [LogScaleW-1:0] mask_log_scale;
 
-  assign layer = (desc[7:0] == DescOpConv);
+  assign layer = (desc[DescOpcode+:8] == DescOpConv);
 
   // Setup
   logic                       const_we;
@@ -166,7 +166,6 @@ module snk_seq_expand
   logic [AxiAddrW-1:0] out_spill_addr;
   logic                plan_ok;
   logic [SpadRowW-1:0] base_row         [NumPools];
-  logic                tables_fit;
   logic                packed_tables;
   logic [        15:0] spill_limbs;
   logic [AxiAddrW-1:0] spill_bytes;
@@ -177,15 +176,6 @@ module snk_seq_expand
 
   assign plan_start = (state == ExSetup || state == ExCallSetup) && setup_done &&
       setup_error == ERR_NONE && !stop_pending && (state == ExCallSetup || !layer);
-
-  always_comb begin
-    tables_fit = 1'b1;
-    for (int i = 0; i < NumTables; i++) begin
-      if (32'(cfg.table_rows[i]) > (32'd1 << (cfg.log_slot_rows - LogNW'(LogTablesPerSlot)))) begin
-        tables_fit = 1'b0;
-      end
-    end
-  end
 
   // Spilled limbs: the c1 coefficient pool, the special accumulators (output,
   // polynomial, limb), then the outputs before the rescale, all placed after
@@ -203,10 +193,10 @@ module snk_seq_expand
       out_spill_addr <= '0;
     end else begin
       if (plan_start) begin
-        packed_tables <= tables_fit;
+        packed_tables <= cfg.tables_small;
         spill_limbs <= 16'(cfg.num_q) + ((16'(cfg.inner_outputs) * 16'(cfg.num_special)) << 1);
-        ws_room <= AxiAddrW'(desc[223:192]) - ws_base;
-        spill_addr <= desc[424+:AxiAddrW] + ws_base;
+        ws_room <= AxiAddrW'(desc[DescWsSize+:32]) - ws_base;
+        spill_addr <= desc[DescWsAddr+:AxiAddrW] + ws_base;
         out_limbs <= (16'(cfg.outputs) * 16'(cfg.num_q)) << 1;
       end
       out_spill_addr <= spill_limb_addr(spill_addr, cfg.log_n, SlotW'(spill_limbs));
@@ -323,9 +313,12 @@ module snk_seq_expand
   );
 
   // Key directory, filled by the setup and read by the rotation loop
+  // The directory is small enough for flops, but its readers must take the
+  // word in its valid cycle alone, so simulation treats it like a macro
   snk_ram_1rw #(
-      .WIDTH(DirW),
-      .DEPTH(MaxRotations)
+      .WIDTH          (DirW),
+      .DEPTH          (MaxRotations),
+      .SIM_STRICT_READ(1'b1)
   ) u_dir (
       .clk  (clk),
       .rst_n(rst_n),
