@@ -252,6 +252,70 @@ module snk_cmd_chk
   a_error_sets_status :
   assert property (@(posedge clk) disable iff (!rst_n) error_event |=> irq_status[1]);
 
+  // Cover points of the test plan
+  logic       record_taken;
+  logic [7:0] record_code;
+  logic [7:0] last_stop_code;
+
+  assign record_taken = rec_req_valid && rec_req_ready && !rec_header;
+  assign record_code  = rec_req_data[32+:8];
+
+  // Code of the last record that was not a cancellation
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_stop_code <= 8'(ERR_NONE);
+    end else if (record_taken && record_code != 8'(ERR_CANCELLED)) begin
+      last_stop_code <= record_code;
+    end
+  end
+
+  c_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_level == 5'(JobQueueDepth));
+
+  c_err_none_record :
+  cover property (@(posedge clk) disable iff (!rst_n) record_taken && record_code == 8'(ERR_NONE));
+
+  c_err_desc_record :
+  cover property (@(posedge clk) disable iff (!rst_n) record_taken && record_code == 8'(ERR_DESC));
+
+  c_err_align_record :
+  cover property (@(posedge clk) disable iff (!rst_n) record_taken && record_code == 8'(ERR_ALIGN));
+
+  c_err_capacity_record :
+  cover property (@(posedge clk) disable iff (!rst_n) record_taken &&
+      record_code == 8'(ERR_CAPACITY));
+
+  c_err_level_record :
+  cover property (@(posedge clk) disable iff (!rst_n) record_taken && record_code == 8'(ERR_LEVEL));
+
+  c_err_keydir_record :
+  cover property (@(posedge clk) disable iff (!rst_n) record_taken &&
+      record_code == 8'(ERR_KEYDIR));
+
+  c_err_axi_rd_record :
+  cover property (@(posedge clk) disable iff (!rst_n) record_taken &&
+      record_code == 8'(ERR_AXI_RD));
+
+  c_err_axi_wr_record :
+  cover property (@(posedge clk) disable iff (!rst_n) record_taken &&
+      record_code == 8'(ERR_AXI_WR));
+
+  c_err_abort_record :
+  cover property (@(posedge clk) disable iff (!rst_n) record_taken && record_code == 8'(ERR_ABORT));
+
+  c_err_cancelled_record :
+  cover property (@(posedge clk) disable iff (!rst_n) record_taken &&
+      record_code == 8'(ERR_CANCELLED));
+
+  // A failed ring fetch posts AXI_RD without a record of its own
+  c_err_axi_rd_fetch :
+  cover property (@(posedge clk) disable iff (!rst_n) error_event &&
+      snk_cmd.error_code == ERR_AXI_RD && last_stop_code != 8'(ERR_AXI_RD));
+
+  c_dr15_cancelled_behind_read_error :
+  cover property (@(posedge clk) disable iff (!rst_n) record_taken &&
+      record_code == 8'(ERR_CANCELLED) && last_stop_code == 8'(ERR_AXI_RD));
+
 endmodule
 
 bind snk_cmd snk_cmd_chk u_cmd_chk (

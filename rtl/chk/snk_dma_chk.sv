@@ -125,6 +125,22 @@ module snk_dma_chk
   a_spad_rd_stable :
   assert property (disable iff (!rst_n) spad_rd_wait_q |-> spad_rd_valid && spad_rd_row == spad_rd_row_q);
 
+  // Cover points of the test plan
+  c_reads_all_outstanding :
+  cover property (disable iff (!rst_n) 32'(read_bursts) == MaxReadBursts);
+
+  c_writes_all_outstanding :
+  cover property (disable iff (!rst_n) 32'(write_bursts) == MaxWriteBursts);
+
+  c_abort_reads_outstanding :
+  cover property (disable iff (!rst_n) snk_dma.load_uop.flush && read_bursts != '0);
+
+  c_dr11_response_drained :
+  cover property (disable iff (!rst_n) drain && snk_dma.response_seen);
+
+  c_dr13_reset_in_write_burst :
+  cover property (!rst_n && burst_open);
+
 endmodule
 
 bind snk_dma snk_dma_chk u_dma_chk (

@@ -122,21 +122,101 @@ module snk_expand_chk
   else $error("Galois element answered without a request");
 
   // Modes worth seeing
+  c_mode_flush :
   cover property (flush);
+  c_mode_layer_add :
   cover property (add_start);
+  c_mode_reload_placed :
   cover property (uop_valid && uop_ready && uop.unit == UNIT_DMA_RD && uop.src[0].valid &&
                   uop.src[0].region == RegWsPlaced);
+  c_mode_bconv_single :
   cover property (uop_valid && uop_ready && uop.unit == UNIT_BCONV && uop.count == 6'd1);
+  c_mode_reload_acc_p :
   cover property (uop_valid && uop_ready && uop.unit == UNIT_DMA_RD && uop.src[0].valid &&
                   uop.src[0].region == RegWsAccP);
+  c_mode_reload_coef :
   cover property (uop_valid && uop_ready && uop.unit == UNIT_DMA_RD && uop.src[0].valid &&
                   uop.src[0].region == RegWsCoef);
+  c_mode_reload_out :
   cover property (uop_valid && uop_ready && uop.unit == UNIT_DMA_RD && uop.src[0].valid &&
                   uop.src[0].region == RegWsOut);
+  c_mode_load_offset_rows :
   cover property (uop_valid && uop_ready && uop.unit == UNIT_DMA_RD && uop.first_row != '0);
+  c_mode_rotate_offset_rows :
   cover property (uop_valid && uop_ready && uop.unit == UNIT_LANES && uop.galois != GaloisW'(1) &&
                   uop.first_row != '0);
+  c_mode_rotate :
   cover property (uop_valid && uop.unit == UNIT_LANES && uop.galois != GaloisW'(1));
+
+  // Cover points of the test plan
+
+  // Shape of each key-switch call as it starts, read from the expander itself
+  job_cfg_t ks_cfg;
+  logic     ks_start;
+  logic     unkeyed_rotation;
+  logic     lanes_taken;
+  logic     ws_load;
+  logic     digits_ahead;
+  err_e     done_err;
+
+  assign ks_cfg = snk_seq_expand.run_cfg;
+  assign ks_start = snk_seq_expand.ks_start;
+  assign unkeyed_rotation = |(((MaxRotations'(1) << ks_cfg.rotations) - 1'b1) & ~ks_cfg.keyed_mask);
+  assign lanes_taken = uop_valid && uop_ready && uop.unit == UNIT_LANES;
+  assign ws_load = uop_valid && uop_ready && uop.unit == UNIT_DMA_RD && in_workspace &&
+      ws_region_load;
+  assign digits_ahead = snk_seq_expand.u_ks.state == KsRotStart &&
+      snk_seq_expand.u_ks.digit_position == snk_seq_expand.u_ks.position + 1'b1;
+  assign done_err = snk_seq_expand.job.done_err;
+
+  // Corner cases of the specification
+  c_rot_zero :
+  cover property (ks_start && unkeyed_rotation);
+
+  c_rot_slots_minus_one :
+  cover property (lanes_taken && ((32'(uop.galois) * 32'd5) & ((32'd2 << uop.log_n) - 1)) == 32'd1);
+
+  c_rot_conjugation :
+  cover property (lanes_taken && 32'(uop.galois) == (32'd2 << uop.log_n) - 1);
+
+  c_short_final_digit :
+  cover property (ks_start && ks_cfg.has_keyed && ks_cfg.digits > 1 &&
+                  ks_cfg.last_digit < ks_cfg.alpha);
+
+  c_limbs32_n4096 :
+  cover property (ks_start && ks_cfg.log_n == LogNW'(12) && 32'(ks_cfg.num_q) == 32);
+
+  // Design review cases
+  c_dr04_next_digits_ahead :
+  cover property (digits_ahead);
+
+  c_dr05_rot_zero_with_keys :
+  cover property (ks_start && ks_cfg.has_keyed && unkeyed_rotation);
+
+  c_dr06_weights_before_moddown :
+  cover property (ks_start && ks_cfg.has_keyed && !ks_cfg.after && ks_cfg.outputs > 1);
+
+  c_dr06_weights_after_moddown :
+  cover property (ks_start && ks_cfg.has_keyed && ks_cfg.after);
+
+  c_dr07_extra_special_prime :
+  cover property (ks_start && ks_cfg.has_keyed && ks_cfg.num_special > ks_cfg.alpha);
+
+  c_dr12_workspace_reload :
+  cover property (ws_load);
+
+  // Codes raised by the sequencer itself
+  c_err_desc_raised :
+  cover property (job_done_valid && done_err == ERR_DESC);
+
+  c_err_capacity_raised :
+  cover property (job_done_valid && done_err == ERR_CAPACITY);
+
+  c_err_level_raised :
+  cover property (job_done_valid && done_err == ERR_LEVEL);
+
+  c_err_keydir_raised :
+  cover property (job_done_valid && done_err == ERR_KEYDIR);
 
 endmodule
 

@@ -125,6 +125,11 @@ module snk_ntt_chk
   a_words_below_q :
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> all_below);
 
+  // Cover points of the test plan
+  c_dr09_inverse_2p16 :
+  cover property (@(posedge clk) disable iff (!rst_n) uop_valid && uop_ready &&
+      uop_log_n == LogNW'(16) && snk_ntt.new_inverse);
+
 endmodule
 
 bind snk_ntt snk_ntt_chk #(

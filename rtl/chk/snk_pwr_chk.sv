@@ -71,6 +71,39 @@ module snk_pwr_chk
   a_qactive_from_valids :
   assert property (@(posedge clk) (awvalid || arvalid) |-> qactive);
 
+  // Cover points of the test plan
+  logic [BANKS-1:0] held_data;
+
+  // Banks that held live data during the current spell of activity
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_data <= '0;
+    end else begin
+      held_data <= cmd_active ? held_data | bank_live : '0;
+    end
+  end
+
+  c_q_accept :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(qaccept_n));
+
+  c_q_deny :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(qdeny));
+
+  c_q_exit :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(qaccept_n));
+
+  c_dr03_dead_bank_sleeps :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_active && |(held_data & bank_sleep));
+
+  c_dr08_live_banks_past_budget :
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(bank_live) * 64 > 29 * BANKS);
+
+  c_dr10_deny_with_job :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(qdeny) && cmd_active);
+
+  c_dr14_enable_forced_in_reset :
+  cover property (@(posedge clk) !rst_n && &clk_en && (unit_work | unit_busy) != '1);
+
 endmodule
 
 bind snk_pwr snk_pwr_chk #(

@@ -221,6 +221,48 @@ module snk_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n) sb_clear |-> model_empty)
   else $error("snk_seq_chk: scoreboard cleared with micro-ops outstanding");
 
+  // Cover points of the test plan
+  logic    [  NumUnits-1:0] war_hazard;
+  logic    [NumRegions-1:0] rmw_regions;
+  access_t                  entry_access;
+
+  // Heads that write a region an earlier micro-op still reads, and regions
+  // that an outstanding micro-op both reads and writes, settled like the flags above
+  always_ff @(negedge clk) begin
+    logic [NumRegions-1:0] chained;
+    chained = '0;
+    foreach (outstanding[i]) chained |= outstanding[i].reads & outstanding[i].writes;
+    rmw_regions <= chained;
+
+    for (int u = 0; u < NumUnits; u++) begin
+      war_hazard[u] <= 1'b0;
+      if (pending_tags[u].size() != 0) begin
+        logic [NumRegions-1:0] earlier_reads;
+        earlier_reads = '0;
+        foreach (outstanding[i]) begin
+          if (outstanding[i].tag == pending_tags[u][0]) begin
+            war_hazard[u] <= |(earlier_reads & outstanding[i].writes);
+            break;
+          end
+          earlier_reads |= outstanding[i].reads;
+        end
+      end
+    end
+  end
+
+  assign entry_access = access_of(entry_tag, entry_uop);
+
+  c_dr01_writer_waits_reader :
+  cover property (@(posedge clk) disable iff (!rst_n) |(war_hazard & ~queue_empty & ~issue));
+
+  c_dr02_ntt_gated_with_pending :
+  cover property (@(posedge clk) disable iff (!rst_n) !queue_empty[UNIT_NTT] &&
+      !unit_work[UNIT_NTT]);
+
+  c_dr16_chained_accumulate :
+  cover property (@(posedge clk) disable iff (!rst_n) entry_push &&
+      |(entry_access.reads & entry_access.writes & rmw_regions));
+
 endmodule
 
 bind snk_seq_dispatch snk_seq_chk #(

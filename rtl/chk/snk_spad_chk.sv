@@ -116,6 +116,45 @@ module snk_spad_chk
   a_access_awake :
   assert property (disable iff (!rst_n) (half_access & ~half_awake) == '0);
 
+  // Cover points of the test plan
+  logic [Ports-1:0] wait_sleeping;
+
+  // A port head that names a sleeping half-bank holds until that bank wakes
+  always_comb begin
+    for (int p = 0; p < Ports; p++) begin
+      wait_sleeping[p] = 1'b0;
+      for (int s = 0; s < 2; s++) begin
+        if (!half_awake[head_target[p][s][TargetW-1:1]][head_target[p][s][0]]) begin
+          wait_sleeping[p] = head_valid[p];
+        end
+      end
+    end
+  end
+
+  c_wake_by_dma_rd :
+  cover property (disable iff (!rst_n) wait_sleeping[0]);
+
+  c_wake_by_ntt_rd :
+  cover property (disable iff (!rst_n) wait_sleeping[1]);
+
+  c_wake_by_lanes_rd :
+  cover property (disable iff (!rst_n) wait_sleeping[2]);
+
+  c_wake_by_bconv_rd :
+  cover property (disable iff (!rst_n) wait_sleeping[3]);
+
+  c_wake_by_dma_wr :
+  cover property (disable iff (!rst_n) wait_sleeping[4]);
+
+  c_wake_by_ntt_wr :
+  cover property (disable iff (!rst_n) wait_sleeping[5]);
+
+  c_wake_by_lanes_wr :
+  cover property (disable iff (!rst_n) wait_sleeping[6]);
+
+  c_wake_by_bconv_wr :
+  cover property (disable iff (!rst_n) wait_sleeping[7]);
+
 endmodule
 
 bind snk_spad snk_spad_chk #(
