@@ -8,6 +8,7 @@ import fnmatch
 import os
 import pathlib
 import re
+import resource
 import signal
 import subprocess
 import sys
@@ -26,6 +27,8 @@ VERILATOR_OPTIONS = [
     "--coverage-line", "--coverage-user",
 ]
 
+COVER_PAGES = ("v_user", "v_covergroup")
+
 
 class Build:
     """One Verilator model, shared by every row with the same sources and parameters."""
@@ -36,6 +39,8 @@ class Build:
         self.c_files = c_files
         self.params = params
         self.rows = []
+        self.name = ""
+        self.binary = None
 
     def key(self):
         return (self.top, self.file_list, tuple(self.c_files), tuple(self.params))
@@ -62,6 +67,8 @@ def group_builds(rows):
         build = Build(top, file_list, c_files, params)
         build = builds.setdefault(build.key(), build)
         build.rows.append((name, seed, plusargs))
+    for build in builds.values():
+        build.name = build.rows[0][0]
     return list(builds.values())
 
 
@@ -81,10 +88,9 @@ def run_logged(command, log, timeout):
     return None
 
 
-def run_build(build, folder, make_jobs, build_timeout, run_timeout):
-    """Compile one model and run its rows; returns (name, state, seconds, log, data file) per row."""
-    name = build.rows[0][0]
-    model_folder = folder / "models" / name
+def compile_model(build, folder, make_jobs, timeout):
+    """Compile one model; returns the build with its binary set, or None."""
+    model_folder = folder / "models" / build.name
     model_folder.mkdir(parents=True, exist_ok=True)
     include = f"-I{ROOT / 'sw/include'} -I{ROOT / 'dv/model'}"
     command = ["verilator", *VERILATOR_OPTIONS, "-j", str(make_jobs),
@@ -92,30 +98,32 @@ def run_build(build, folder, make_jobs, build_timeout, run_timeout):
                "-CFLAGS", f"-O1 {include}", *build.params, "-f", build.file_list, *build.c_files]
     start = time.time()
     log = model_folder / "build.log"
-    built = run_logged(command, log, build_timeout) == 0
-    print(f"{'BUILT' if built else 'NOBUILD':6} {name} model ({time.time() - start:.0f} s, {log})", flush=True)
-    if not built:
-        return [(row_name, "BUILD", time.time() - start, log, None) for row_name, _, _ in build.rows]
+    built = run_logged(command, log, timeout) == 0
+    print(f"{'BUILT' if built else 'NOBUILD':7} {build.name} model ({time.time() - start:.0f} s, {log})",
+          flush=True)
+    if built:
+        build.binary = model_folder / "obj" / f"V{build.top}"
+    return build, log
 
-    results = []
-    for row_name, seed, plusargs in build.rows:
-        row_folder = folder / "runs" / row_name
-        row_folder.mkdir(parents=True, exist_ok=True)
-        data = row_folder / "coverage.dat"
-        data.unlink(missing_ok=True)
-        log = row_folder / "run.log"
-        binary = model_folder / "obj" / f"V{build.top}"
-        command = [str(binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
-                   f"+verilator+coverage+file+{data}", *plusargs, f"+SEED={seed}"]
-        row_start = time.time()
-        code = run_logged(command, log, run_timeout)
-        output = log.read_text(errors="replace")
-        passed = code == 0 and PASS_PATTERN.search(output) and not FAIL_PATTERNS.search(output)
-        state = "PASS" if passed else "FAIL"
-        if passed and not data.exists():
-            state = "NODATA"
-        results.append((row_name, state, time.time() - row_start, log, data if state == "PASS" else None))
-    return results
+
+def run_row(build, row, folder, timeout):
+    """Run one row on its model; returns (name, state, seconds, log, data file)."""
+    row_name, seed, plusargs = row
+    row_folder = folder / "runs" / row_name
+    row_folder.mkdir(parents=True, exist_ok=True)
+    data = row_folder / "coverage.dat"
+    data.unlink(missing_ok=True)
+    log = row_folder / "run.log"
+    command = [str(build.binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
+               f"+verilator+coverage+file+{data}", *plusargs, f"+SEED={seed}"]
+    start = time.time()
+    code = run_logged(command, log, timeout)
+    output = log.read_text(errors="replace")
+    passed = code == 0 and PASS_PATTERN.search(output) and not FAIL_PATTERNS.search(output)
+    state = "PASS" if passed else "FAIL"
+    if passed and not data.exists():
+        state = "NODATA"
+    return row_name, state, time.time() - start, log, data if state == "PASS" else None
 
 
 def parse_points(path):
@@ -126,6 +134,16 @@ def parse_points(path):
         key, _, count = line[3:].rpartition("' ")
         fields = dict(part.split("\x02", 1) for part in key.split("\x01") if "\x02" in part)
         yield fields, int(count)
+
+
+def cover_name(fields):
+    """Name of a cover point: its label, or the covergroup bin, or its file and line."""
+    if fields.get("page", "").startswith("v_covergroup"):
+        return fields.get("h", "")
+    label = fields.get("o", "")
+    if label and label != "cover":
+        return label
+    return f"{fields.get('f', '')}:{fields.get('l', '')}"
 
 
 def expand_lines(text):
@@ -168,16 +186,11 @@ def measured_files(file_lists):
     for file_list in file_lists:
         for line in (ROOT / file_list).read_text().splitlines():
             line = line.split("//", 1)[0].strip()
-            if line.endswith(".sv") and line not in files:
+            if line.startswith("-f "):
+                files += [name for name in measured_files([line[3:].strip()]) if name not in files]
+            elif line.endswith(".sv") and line not in files:
                 files.append(line)
     return files
-
-
-def unit_of(file_name):
-    stem = pathlib.PurePath(file_name).stem
-    if file_name.startswith("rtl/if/"):
-        return "interfaces"
-    return stem.split("_")[1] if stem.count("_") else stem
 
 
 def percent(hit, total):
@@ -196,26 +209,39 @@ def summarize(data_file, files, exclusions):
 
     lines = collections.defaultdict(dict)
     branches = collections.defaultdict(dict)
-    covers = {}
     for fields, count in parse_points(data_file):
         file_name = fields.get("f", "")
-        if fields.get("page", "").startswith("v_user"):
-            if file_name.startswith("rtl/"):
-                cover = (file_name, int(fields["l"]), fields.get("o", ""))
-                covers[cover] = covers.get(cover, 0) + count
+        if fields.get("page", "").startswith(COVER_PAGES) or file_name not in files:
             continue
-        if file_name not in files:
-            continue
-        kind = fields.get("t")
         number = int(fields["l"])
         if excluded(exclusions, file_name, source_line(file_name, number)):
             continue
-        if kind == "branch":
+        if fields.get("t") == "branch":
             point = (number, fields.get("n", ""), fields.get("o", ""))
             branches[file_name][point] = branches[file_name].get(point, 0) + count
         for covered in expand_lines(fields.get("S", str(number))):
             lines[file_name][covered] = lines[file_name].get(covered, 0) + count
-    return lines, branches, covers, source_line
+    return lines, branches, source_line
+
+
+def cover_points(data_files):
+    """Hit count of every cover point of the checkers and the testbench, and the rows that hit it."""
+    counts = collections.defaultdict(int)
+    where = {}
+    hit_by = collections.defaultdict(set)
+    for row_name, data_file in data_files:
+        for fields, count in parse_points(data_file):
+            if not fields.get("page", "").startswith(COVER_PAGES):
+                continue
+            file_name = fields.get("f", "")
+            if not file_name.startswith(("rtl/", "dv/")):
+                continue
+            name = cover_name(fields)
+            counts[name] += count
+            where.setdefault(name, f"{file_name}:{fields.get('l', '')}")
+            if count:
+                hit_by[name].add(row_name)
+    return counts, where, hit_by
 
 
 def write_uncovered(path, lines, branches, source_line):
@@ -229,6 +255,41 @@ def write_uncovered(path, lines, branches, source_line):
     path.write_text("\n".join(text) + "\n")
 
 
+def run_all(builds, folder, args, known, problems):
+    """Compile every model and run every row, each on a pool of --jobs workers."""
+    make_jobs = args.make_jobs or max(1, (os.cpu_count() or 2) // args.jobs)
+    data_files = []
+
+    def finished(result):
+        name, state, seconds, log, data = result
+        print(f"{state:7} {name} ({seconds:.0f} s, {log})", flush=True)
+        if data:
+            data_files.append((name, data))
+        elif name in known and state == "FAIL":
+            print(f"        known failure, its coverage is left out: {known[name]}")
+        else:
+            problems.append(f"{name}: {state}")
+            tail = log.read_text(errors="replace").splitlines()[-15:]
+            print("\n".join("        " + line for line in tail), flush=True)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        # Small models first, so their rows run while the top-level models compile
+        order = sorted(builds, key=lambda build: build.file_list.startswith("dv/tb/"))
+        compiles = [pool.submit(compile_model, build, folder, make_jobs, args.build_timeout)
+                    for build in order]
+        runs = []
+        for future in concurrent.futures.as_completed(compiles):
+            build, log = future.result()
+            if build.binary is None:
+                for row_name, _, _ in build.rows:
+                    finished((row_name, "NOBUILD", 0, log, None))
+                continue
+            runs += [pool.submit(run_row, build, row, folder, args.timeout) for row in build.rows]
+        for future in concurrent.futures.as_completed(runs):
+            finished(future.result())
+    return data_files
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", action="append", help="test list; repeat for more (default dv/tests.txt)")
@@ -237,17 +298,20 @@ def main():
     parser.add_argument("--exclusions", default="dv/coverage_exclusions.txt")
     parser.add_argument("--rtl", action="append", help="file list of the measured RTL (default rtl/snk_rtl.f)")
     parser.add_argument("--build", default="build/coverage")
-    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--jobs", type=int, default=2, help="models compiled and rows run at once")
+    parser.add_argument("--make-jobs", type=int, default=0, help="compiler jobs of one model build")
     parser.add_argument("--build-timeout", type=int, default=3 * 3600, help="seconds for one model build")
     parser.add_argument("--timeout", type=int, default=3600, help="seconds for one test run")
-    parser.add_argument("--target", type=float, default=90.0)
-    parser.add_argument("--report-only", action="store_true", help="summarize the last merged data again")
+    parser.add_argument("--target", type=float, default=90.0, help="percent of all lines and of all branches")
+    parser.add_argument("--report-only", action="store_true", help="summarize the last run's data again")
     args = parser.parse_args()
 
+    start = time.time()
     lists = args.list or ["dv/tests.txt"]
     folder = pathlib.Path(args.build).resolve()
     folder.mkdir(parents=True, exist_ok=True)
     merged = folder / "merged.dat"
+    row_data = folder / "rows.txt"
     problems = []
 
     exclusions = read_exclusions(ROOT / args.exclusions)
@@ -261,92 +325,86 @@ def main():
                  if row[1] == "verilator" and re.search(args.only, row[0])]
     if not rows:
         raise SystemExit("coverage: no test rows selected")
-    compiled = set(measured_files(sorted({row[4] for row in rows})))
+
+    # A known failure is not run: its coverage would be left out anyway, and some run for hours
+    known = read_known(ROOT / args.known)
+    for row in [row for row in rows if row[0] in known]:
+        print(f"SKIP    {row[0]} (known failure: {known[row[0]]})")
+        rows.remove(row)
 
     if not args.report_only:
-        known = read_known(ROOT / args.known)
-        builds = group_builds(rows)
-        make_jobs = max(1, (os.cpu_count() or 2) // args.jobs)
-
-        data_files = []
-        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            futures = [pool.submit(run_build, build, folder, make_jobs, args.build_timeout, args.timeout)
-                       for build in builds]
-            for future in concurrent.futures.as_completed(futures):
-                for name, state, seconds, log, data in future.result():
-                    print(f"{state:6} {name} ({seconds:.0f} s, {log})", flush=True)
-                    if data:
-                        data_files.append(data)
-                    elif name in known and state == "FAIL":
-                        print(f"       known failure, its coverage is left out: {known[name]}")
-                    else:
-                        problems.append(f"{name}: {state}")
-                        tail = log.read_text(errors="replace").splitlines()[-15:]
-                        print("\n".join("       " + line for line in tail), flush=True)
-
+        data_files = run_all(group_builds(rows), folder, args, known, problems)
         if not data_files:
             raise SystemExit("coverage: no test wrote coverage data")
+        data_files.sort()
+        row_data.write_text("".join(f"{name} {data}\n" for name, data in data_files))
         merged.unlink(missing_ok=True)
-        subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, sorted(data_files))],
+        subprocess.run(["verilator_coverage", "--write", str(merged), *(str(data) for _, data in data_files)],
                        cwd=ROOT, check=True)
         subprocess.run(["verilator_coverage", "--annotate-min", "1", "--annotate", str(folder / "annotated"),
                         str(merged)], cwd=ROOT, check=True, stdout=subprocess.DEVNULL)
-    if not merged.exists():
-        raise SystemExit(f"coverage: {merged} does not exist")
+    if not merged.exists() or not row_data.exists():
+        raise SystemExit(f"coverage: no merged data in {folder}")
+    data_files = [(name, pathlib.Path(data)) for name, data in
+                  (line.split(" ", 1) for line in row_data.read_text().splitlines())]
 
-    lines, branches, covers, source_line = summarize(merged, files, exclusions)
+    passing = {name for name, _ in data_files}
+    compiled = set(measured_files(sorted({row[4] for row in rows if row[0] in passing})))
+    lines, branches, source_line = summarize(merged, files, exclusions)
     write_uncovered(folder / "uncovered.txt", lines, branches, source_line)
 
-    # Per file, then per unit and in total
+    # Per file, lowest first within the list order, then the total
     report = [f"{'file':36} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6}"]
-    units = collections.defaultdict(lambda: [0, 0, 0, 0])
-    unmeasured = []
+    line_hit = line_total = branch_hit = branch_total = 0
     for file_name in files:
         file_lines = lines.get(file_name, {})
         file_branches = branches.get(file_name, {})
+        hit = sum(1 for count in file_lines.values() if count)
+        taken = sum(1 for count in file_branches.values() if count)
         if not file_lines and not file_branches:
-            if file_name not in compiled and not excluded(exclusions, file_name, ""):
-                unmeasured.append(file_name)
+            # Packages and plain interfaces hold no statement that Verilator counts
+            if file_name in compiled:
+                report.append(f"{file_name:36} {'no statements':>15}")
+            else:
+                problems.append(f"{file_name} is compiled by no passing row")
+                report.append(f"{file_name:36} {'not compiled':>15}")
             continue
-        line_hit = sum(1 for count in file_lines.values() if count)
-        branch_hit = sum(1 for count in file_branches.values() if count)
-        totals = units[unit_of(file_name)]
-        totals[0] += line_hit
-        totals[1] += len(file_lines)
-        totals[2] += branch_hit
-        totals[3] += len(file_branches)
-        report.append(f"{file_name:36} {line_hit:>7}/{len(file_lines):<7} {percent(line_hit, len(file_lines))} "
-                      f"{branch_hit:>7}/{len(file_branches):<7} {percent(branch_hit, len(file_branches))}")
-
-    report.append("")
-    report.append(f"{'unit':36} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6}")
-    for unit, (line_hit, line_total, branch_hit, branch_total) in sorted(units.items()):
-        report.append(f"{unit:36} {line_hit:>7}/{line_total:<7} {percent(line_hit, line_total)} "
-                      f"{branch_hit:>7}/{branch_total:<7} {percent(branch_hit, branch_total)}")
-    line_hit, line_total, branch_hit, branch_total = (sum(values) for values in zip(*units.values()))
+        line_hit += hit
+        line_total += len(file_lines)
+        branch_hit += taken
+        branch_total += len(file_branches)
+        report.append(f"{file_name:36} {hit:>7}/{len(file_lines):<7} {percent(hit, len(file_lines))} "
+                      f"{taken:>7}/{len(file_branches):<7} {percent(taken, len(file_branches))}")
     report.append(f"{'total':36} {line_hit:>7}/{line_total:<7} {percent(line_hit, line_total)} "
                   f"{branch_hit:>7}/{branch_total:<7} {percent(branch_hit, branch_total)}")
+    report.append(f"The {args.target:g}% threshold applies to the total of lines and the total of "
+                  "branches, not to each file.")
 
-    # Cover points of the checkers
-    cover_hit = sum(1 for count in covers.values() if count)
+    # Cover points, each with the rows that hit it
+    counts, where, hit_by = cover_points(data_files)
     report.append("")
-    report.append(f"cover points hit: {cover_hit} of {len(covers)}")
-    for (file_name, number, comment), count in sorted(covers.items()):
-        if not count:
-            report.append(f"  never hit: {file_name}:{number} {comment}")
-            problems.append(f"cover point {file_name}:{number} never hit")
+    report.append(f"cover points hit: {sum(1 for count in counts.values() if count)} of {len(counts)}")
+    for name in sorted(counts, key=lambda name: (where[name], name)):
+        rows_hit = sorted(hit_by[name])
+        shown = ", ".join(rows_hit[:4]) + (f" and {len(rows_hit) - 4} more" if len(rows_hit) > 4 else "")
+        report.append(f"  {name:40} {counts[name]:>10}  {shown or 'never hit'}")
+        if not counts[name]:
+            problems.append(f"cover point {name} ({where[name]}) never hit")
+    if not counts:
+        problems.append("no cover points in the data")
 
     for exclusion in exclusions:
         if not exclusion["used"]:
             report.append(f"exclusion {exclusion['where']} matches no coverage point")
-    for file_name in unmeasured:
-        problems.append(f"{file_name} is not exercised by any selected test")
     if line_total == 0 or 100.0 * line_hit / line_total < args.target:
         problems.append(f"line coverage {percent(line_hit, line_total).strip()}% is below {args.target:g}%")
     if branch_total == 0 or 100.0 * branch_hit / branch_total < args.target:
         problems.append(f"branch coverage {percent(branch_hit, branch_total).strip()}% is below {args.target:g}%")
 
-    report += [""] + [f"FAIL: {problem}" for problem in problems]
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    report.append("")
+    report.append(f"time: {time.time() - start:.0f} s wall, {usage.ru_utime + usage.ru_stime:.0f} s CPU")
+    report += [f"FAIL: {problem}" for problem in problems]
     report.append("coverage: PASS" if not problems else f"coverage: FAIL ({len(problems)} problems)")
     text = "\n".join(report) + "\n"
     (folder / "coverage.txt").write_text(text)
