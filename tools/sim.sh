@@ -38,6 +38,8 @@ mkdir -p "$model"
 root=$(pwd)
 c_include=(-I"$root/sw/include" -I"$root/dv/model")
 jobs=${SIM_BUILD_JOBS:-$(nproc)}
+# Extra Verilator options of a build, such as the coverage counters
+read -r -a verilator_extra <<<"${SIM_VERILATOR_OPTIONS:-}"
 
 case "$simulator:$step" in
   sim:build | poppy:build)
@@ -58,7 +60,7 @@ case "$simulator:$step" in
   verilator:build)
     verilator --binary --timing --assert -O2 -j "$jobs" \
       -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
-      --x-assign unique --x-initial unique \
+      --x-assign unique --x-initial unique "${verilator_extra[@]}" \
       --top-module "$top" -Mdir "$model/obj" \
       -CFLAGS "-O1 ${c_include[*]}" \
       "${params[@]}" "${defines[@]}" -f "$file_list" "${c_files[@]}"
