@@ -3,127 +3,38 @@
 
 import argparse
 import collections
-import concurrent.futures
 import fnmatch
 import os
 import pathlib
 import re
 import resource
-import signal
 import subprocess
 import sys
 import time
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
-from run_tests import FAIL_PATTERNS, PASS_PATTERN, read_known, read_list  # noqa: E402
+from run_tests import Runner, read_known, read_list, read_times  # noqa: E402
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 
-# Same options as the simulator hook's Verilator build, plus the coverage counters
-VERILATOR_OPTIONS = [
-    "--binary", "--timing", "--assert", "-O2",
-    "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-TIMESCALEMOD",
-    "--x-assign", "unique", "--x-initial", "unique",
-    "--coverage-line", "--coverage-user",
-]
+# Counters added to the simulator hook's Verilator build
+COVERAGE_OPTIONS = "--coverage-line --coverage-user"
 
 COVER_PAGES = ("v_user", "v_covergroup")
 
 
-class Build:
-    """One Verilator model, shared by every row with the same sources and parameters."""
+class CoverageRunner(Runner):
+    """The test runner's builds and runs, with coverage counters and a data file per row."""
 
-    def __init__(self, top, file_list, c_files, params):
-        self.top = top
-        self.file_list = file_list
-        self.c_files = c_files
-        self.params = params
-        self.rows = []
-        self.name = ""
-        self.binary = None
+    def __init__(self, args, rows, known, times):
+        super().__init__(args, rows, known, times)
+        self.passed_rows = set()
 
-    def key(self):
-        return (self.top, self.file_list, tuple(self.c_files), tuple(self.params))
-
-
-def split_arguments(words):
-    c_files, plusargs, params = [], [], []
-    for word in words:
-        if word.startswith("+RANDOM_START="):
-            continue  # Verilator starts every run from random values anyway
-        if word.startswith("+"):
-            plusargs.append(word)
-        elif word.startswith("-G"):
-            params.append(word)
-        else:
-            c_files.append(word)
-    return c_files, plusargs, params
-
-
-def group_builds(rows):
-    builds = {}
-    for name, _, top, seed, file_list, *rest in rows:
-        c_files, plusargs, params = split_arguments(rest)
-        build = Build(top, file_list, c_files, params)
-        build = builds.setdefault(build.key(), build)
-        build.rows.append((name, seed, plusargs))
-    for build in builds.values():
-        build.name = build.rows[0][0]
-    return list(builds.values())
-
-
-def run_logged(command, log, timeout):
-    """Run a command with its output in a log; returns the exit code, or None past the time limit."""
-    with open(log, "w") as output:
-        process = subprocess.Popen(command, cwd=ROOT, stdout=output, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
-        try:
-            return process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            # Kill the whole group, or the compiler jobs under make outlive the build
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-    with open(log, "a") as output:
-        output.write(f"\nwall-clock limit of {timeout} s reached\n")
-    return None
-
-
-def compile_model(build, folder, make_jobs, timeout):
-    """Compile one model; returns the build with its binary set, or None."""
-    model_folder = folder / "models" / build.name
-    model_folder.mkdir(parents=True, exist_ok=True)
-    include = f"-I{ROOT / 'sw/include'} -I{ROOT / 'dv/model'}"
-    command = ["verilator", *VERILATOR_OPTIONS, "-j", str(make_jobs),
-               "--top-module", build.top, "-Mdir", str(model_folder / "obj"),
-               "-CFLAGS", f"-O1 {include}", *build.params, "-f", build.file_list, *build.c_files]
-    start = time.time()
-    log = model_folder / "build.log"
-    built = run_logged(command, log, timeout) == 0
-    print(f"{'BUILT' if built else 'NOBUILD':7} {build.name} model ({time.time() - start:.0f} s, {log})",
-          flush=True)
-    if built:
-        build.binary = model_folder / "obj" / f"V{build.top}"
-    return build, log
-
-
-def run_row(build, row, folder, timeout):
-    """Run one row on its model; returns (name, state, seconds, log, data file)."""
-    row_name, seed, plusargs = row
-    row_folder = folder / "runs" / row_name
-    row_folder.mkdir(parents=True, exist_ok=True)
-    data = row_folder / "coverage.dat"
-    data.unlink(missing_ok=True)
-    log = row_folder / "run.log"
-    command = [str(build.binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
-               f"+verilator+coverage+file+{data}", *plusargs, f"+SEED={seed}"]
-    start = time.time()
-    code = run_logged(command, log, timeout)
-    output = log.read_text(errors="replace")
-    passed = code == 0 and PASS_PATTERN.search(output) and not FAIL_PATTERNS.search(output)
-    state = "PASS" if passed else "FAIL"
-    if passed and not data.exists():
-        state = "NODATA"
-    return row_name, state, time.time() - start, log, data if state == "PASS" else None
+    def report(self, name, ok, seconds, cpu, log):
+        with self.lock:
+            if ok:
+                self.passed_rows.add(name)
+        super().report(name, ok, seconds, cpu, log)
 
 
 def parse_points(path):
@@ -255,41 +166,6 @@ def write_uncovered(path, lines, branches, source_line):
     path.write_text("\n".join(text) + "\n")
 
 
-def run_all(builds, folder, args, known, problems):
-    """Compile every model and run every row, each on a pool of --jobs workers."""
-    make_jobs = args.make_jobs or max(1, (os.cpu_count() or 2) // args.jobs)
-    data_files = []
-
-    def finished(result):
-        name, state, seconds, log, data = result
-        print(f"{state:7} {name} ({seconds:.0f} s, {log})", flush=True)
-        if data:
-            data_files.append((name, data))
-        elif name in known and state == "FAIL":
-            print(f"        known failure, its coverage is left out: {known[name]}")
-        else:
-            problems.append(f"{name}: {state}")
-            tail = log.read_text(errors="replace").splitlines()[-15:]
-            print("\n".join("        " + line for line in tail), flush=True)
-
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        # Small models first, so their rows run while the top-level models compile
-        order = sorted(builds, key=lambda build: build.file_list.startswith("dv/tb/"))
-        compiles = [pool.submit(compile_model, build, folder, make_jobs, args.build_timeout)
-                    for build in order]
-        runs = []
-        for future in concurrent.futures.as_completed(compiles):
-            build, log = future.result()
-            if build.binary is None:
-                for row_name, _, _ in build.rows:
-                    finished((row_name, "NOBUILD", 0, log, None))
-                continue
-            runs += [pool.submit(run_row, build, row, folder, args.timeout) for row in build.rows]
-        for future in concurrent.futures.as_completed(runs):
-            finished(future.result())
-    return data_files
-
-
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", action="append", help="test list; repeat for more (default dv/tests.txt)")
@@ -298,13 +174,16 @@ def main():
     parser.add_argument("--exclusions", default="dv/coverage_exclusions.txt")
     parser.add_argument("--rtl", action="append", help="file list of the measured RTL (default rtl/snk_rtl.f)")
     parser.add_argument("--build", default="build/coverage")
-    parser.add_argument("--jobs", type=int, default=2, help="models compiled and rows run at once")
-    parser.add_argument("--make-jobs", type=int, default=0, help="compiler jobs of one model build")
-    parser.add_argument("--build-timeout", type=int, default=3 * 3600, help="seconds for one model build")
-    parser.add_argument("--timeout", type=int, default=3600, help="seconds for one test run")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2, help="builds and runs at once")
+    parser.add_argument("--build-jobs", type=int, default=0, help="compiler jobs of one build (default jobs/2)")
+    parser.add_argument("--build-timeout", type=int, default=3600, help="seconds for one build")
+    parser.add_argument("--timeout", type=int, default=900, help="seconds for one run")
+    parser.add_argument("--times", default="dv/test_times.txt", help="CPU seconds of an earlier run, for the order")
     parser.add_argument("--target", type=float, default=90.0, help="percent of all lines and of all branches")
     parser.add_argument("--report-only", action="store_true", help="summarize the last run's data again")
     args = parser.parse_args()
+    if args.build_jobs <= 0:
+        args.build_jobs = max(1, args.jobs // 2)
 
     start = time.time()
     lists = args.list or ["dv/tests.txt"]
@@ -333,7 +212,23 @@ def main():
         rows.remove(row)
 
     if not args.report_only:
-        data_files = run_all(group_builds(rows), folder, args, known, problems)
+        # Each row writes its counters beside its log; the extra plusarg leaves the builds shared
+        for row in rows:
+            data = folder / row[0] / "coverage.dat"
+            data.unlink(missing_ok=True)
+            row.append(f"+verilator+coverage+file+{data}")
+        os.environ["SIM_VERILATOR_OPTIONS"] = COVERAGE_OPTIONS
+        runner = CoverageRunner(args, rows, {}, read_times(args.times))
+        runner.start()
+        data_files = []
+        for row in rows:
+            data = folder / row[0] / "coverage.dat"
+            if row[0] not in runner.passed_rows:
+                problems.append(f"{row[0]} failed or never ran")
+            elif not data.exists():
+                problems.append(f"{row[0]} wrote no coverage data")
+            else:
+                data_files.append((row[0], data))
         if not data_files:
             raise SystemExit("coverage: no test wrote coverage data")
         data_files.sort()
