@@ -12,6 +12,7 @@
 `include "test_axi_error.svh"
 `include "test_backpressure.svh"
 `include "test_limbs.svh"
+`include "test_layer_errors.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -34,6 +35,7 @@
       "accuracy": test_accuracy();
       "backpressure": test_backpressure();
       "all_limbs": test_all_limbs();
+      "layer_errors": test_layer_errors();
       default: fail("tb", $sformatf("no test named %s", name));
     endcase
   endtask
