@@ -13,7 +13,7 @@ import sys
 import time
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
-from run_tests import Runner, read_known, read_list, read_times  # noqa: E402
+from run_tests import FAIL_PATTERNS, PASS_PATTERN, Runner, read_known, read_list, read_times  # noqa: E402
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 
@@ -180,7 +180,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=900, help="seconds for one run")
     parser.add_argument("--times", default="dv/test_times.txt", help="CPU seconds of an earlier run, for the order")
     parser.add_argument("--target", type=float, default=90.0, help="percent of all lines and of all branches")
-    parser.add_argument("--report-only", action="store_true", help="summarize the last run's data again")
+    parser.add_argument("--report-only", action="store_true", help="summarize the data that the selected rows left, without running them")
     args = parser.parse_args()
     if args.build_jobs <= 0:
         args.build_jobs = max(1, args.jobs // 2)
@@ -190,7 +190,6 @@ def main():
     folder = pathlib.Path(args.build).resolve()
     folder.mkdir(parents=True, exist_ok=True)
     merged = folder / "merged.dat"
-    row_data = folder / "rows.txt"
     problems = []
 
     exclusions = read_exclusions(ROOT / args.exclusions)
@@ -214,34 +213,30 @@ def main():
     if not args.report_only:
         # Each row writes its counters beside its log; the extra plusarg leaves the builds shared
         for row in rows:
-            data = folder / row[0] / "coverage.dat"
-            data.unlink(missing_ok=True)
-            row.append(f"+verilator+coverage+file+{data}")
+            (folder / row[0] / "coverage.dat").unlink(missing_ok=True)
+            row.append(f"+verilator+coverage+file+{folder / row[0] / 'coverage.dat'}")
         os.environ["SIM_VERILATOR_OPTIONS"] = COVERAGE_OPTIONS
-        runner = CoverageRunner(args, rows, {}, read_times(args.times))
-        runner.start()
-        data_files = []
-        for row in rows:
-            data = folder / row[0] / "coverage.dat"
-            if row[0] not in runner.passed_rows:
-                problems.append(f"{row[0]} failed or never ran")
-            elif not data.exists():
-                problems.append(f"{row[0]} wrote no coverage data")
-            else:
-                data_files.append((row[0], data))
-        if not data_files:
-            raise SystemExit("coverage: no test wrote coverage data")
-        data_files.sort()
-        row_data.write_text("".join(f"{name} {data}\n" for name, data in data_files))
-        merged.unlink(missing_ok=True)
-        subprocess.run(["verilator_coverage", "--write", str(merged), *(str(data) for _, data in data_files)],
-                       cwd=ROOT, check=True)
-        subprocess.run(["verilator_coverage", "--annotate-min", "1", "--annotate", str(folder / "annotated"),
-                        str(merged)], cwd=ROOT, check=True, stdout=subprocess.DEVNULL)
-    if not merged.exists() or not row_data.exists():
-        raise SystemExit(f"coverage: no merged data in {folder}")
-    data_files = [(name, pathlib.Path(data)) for name, data in
-                  (line.split(" ", 1) for line in row_data.read_text().splitlines())]
+        CoverageRunner(args, rows, {}, read_times(args.times)).start()
+
+    # The data of every row whose last run passed
+    data_files = []
+    for row in rows:
+        log = folder / row[0] / "run.log"
+        data = folder / row[0] / "coverage.dat"
+        output = log.read_text(errors="replace") if log.exists() else ""
+        if not PASS_PATTERN.search(output) or FAIL_PATTERNS.search(output):
+            problems.append(f"{row[0]} has no passing run")
+        elif not data.exists():
+            problems.append(f"{row[0]} wrote no coverage data")
+        else:
+            data_files.append((row[0], data))
+    if not data_files:
+        raise SystemExit("coverage: no row has coverage data")
+    merged.unlink(missing_ok=True)
+    subprocess.run(["verilator_coverage", "--write", str(merged), *(str(data) for _, data in data_files)],
+                   cwd=ROOT, check=True)
+    subprocess.run(["verilator_coverage", "--annotate-min", "1", "--annotate", str(folder / "annotated"),
+                    str(merged)], cwd=ROOT, check=True, stdout=subprocess.DEVNULL)
 
     passing = {name for name, _ in data_files}
     compiled = set(measured_files(sorted({row[4] for row in rows if row[0] in passing})))
