@@ -13,6 +13,7 @@
 `include "test_backpressure.svh"
 `include "test_limbs.svh"
 `include "test_layer_errors.svh"
+`include "test_rotsum_errors.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -36,6 +37,7 @@
       "backpressure": test_backpressure();
       "all_limbs": test_all_limbs();
       "layer_errors": test_layer_errors();
+      "rotsum_errors": test_rotsum_errors();
       default: fail("tb", $sformatf("no test named %s", name));
     endcase
   endtask
