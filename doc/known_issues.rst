@@ -79,10 +79,13 @@ Targets
        within its time budget.
    * - Coverage
      - 90% of lines and branches
-     - Not met as a check. The unit tests alone give 99.2% of lines and
-       98.4% of branches of the files they reach, but the top-level tests
-       have not finished a coverage build, so snk_seq.sv and snk_top.sv
-       have no figure and ``make coverage`` fails.
+     - Not met as a check. ``make coverage`` measured the unit tests and
+       the reduced build's top-level tests at 99.5% of lines (4,334 of
+       4,356) and 98.7% of branches (1,397 of 1,416), every RTL file
+       included, with 60 of the 62 cover points hit. The full build's
+       coverage build did not finish within 38 minutes on a loaded machine,
+       so its rows did not run, and ``c_dr09_inverse_2p16`` and
+       ``c_limbs32_n4096``, which only full-build rows reach, were not hit.
 
 Not built yet
 -------------
@@ -155,3 +158,12 @@ Weaknesses
   reduced build's layout only.
 * Mutant M07's equivalence proof holds for the three parameter sets proved.
   A larger scratchpad would need the proof again.
+* Some cover points are reached only in a unit testbench. A full job queue
+  of 16, a DR-15 cancellation behind a read error and an AXI_WR record are
+  seen in the command unit's testbench, whose sequencer is a stand-in, and
+  16 writes outstanding only in the mover's testbench. No reduced-build
+  top-level test reaches them.
+* The coverage run with the full build's rows costs more than the aim of
+  10 to 15 minutes. The unit tests and the reduced build took about 2,500 CPU
+  seconds, 623 of them in the reduced build's compile, and the full build's
+  compile alone had not finished after 38 minutes of wall time.
