@@ -180,7 +180,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=900, help="seconds for one run")
     parser.add_argument("--times", default="dv/test_times.txt", help="CPU seconds of an earlier run, for the order")
     parser.add_argument("--target", type=float, default=90.0, help="percent of all lines and of all branches")
-    parser.add_argument("--report-only", action="store_true", help="summarize the data that the selected rows left, without running them")
+    parser.add_argument("--report-only", action="store_true",
+                        help="summarize the data that the selected rows left, without running them")
     args = parser.parse_args()
     if args.build_jobs <= 0:
         args.build_jobs = max(1, args.jobs // 2)
@@ -206,9 +207,9 @@ def main():
 
     # A known failure is not run: its coverage would be left out anyway, and some run for hours
     known = read_known(ROOT / args.known)
-    for row in [row for row in rows if row[0] in known]:
-        print(f"SKIP    {row[0]} (known failure: {known[row[0]]})")
-        rows.remove(row)
+    skipped = [f"not run, known failure: {row[0]} ({known[row[0]]})" for row in rows if row[0] in known]
+    rows = [row for row in rows if row[0] not in known]
+    print("\n".join(skipped))
 
     if not args.report_only:
         # Each row writes its counters beside its log; the extra plusarg leaves the builds shared
@@ -243,8 +244,9 @@ def main():
     lines, branches, source_line = summarize(merged, files, exclusions)
     write_uncovered(folder / "uncovered.txt", lines, branches, source_line)
 
-    # Per file, lowest first within the list order, then the total
+    # Per file in list order, then the total and the lowest files
     report = [f"{'file':36} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6}"]
+    figures = []
     line_hit = line_total = branch_hit = branch_total = 0
     for file_name in files:
         file_lines = lines.get(file_name, {})
@@ -259,6 +261,8 @@ def main():
                 problems.append(f"{file_name} is compiled by no passing row")
                 report.append(f"{file_name:36} {'not compiled':>15}")
             continue
+        figures.append((file_name, 100.0 * hit / max(1, len(file_lines)),
+                        100.0 * taken / max(1, len(file_branches)) if file_branches else 100.0))
         line_hit += hit
         line_total += len(file_lines)
         branch_hit += taken
@@ -269,6 +273,9 @@ def main():
                   f"{branch_hit:>7}/{branch_total:<7} {percent(branch_hit, branch_total)}")
     report.append(f"The {args.target:g}% threshold applies to the total of lines and the total of "
                   "branches, not to each file.")
+    lowest = sorted(figures, key=lambda figure: min(figure[1], figure[2]))[:5]
+    report.append("lowest files: " + ", ".join(f"{name} ({lines_pc:.1f}% lines, {branches_pc:.1f}% branches)"
+                                               for name, lines_pc, branches_pc in lowest))
 
     # Cover points, each with the rows that hit it
     counts, where, hit_by = cover_points(data_files)
@@ -294,6 +301,7 @@ def main():
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     report.append("")
     report.append(f"time: {time.time() - start:.0f} s wall, {usage.ru_utime + usage.ru_stime:.0f} s CPU")
+    report += skipped
     report += [f"FAIL: {problem}" for problem in problems]
     report.append("coverage: PASS" if not problems else f"coverage: FAIL ({len(problems)} problems)")
     text = "\n".join(report) + "\n"
