@@ -79,13 +79,12 @@ Targets
        within its time budget.
    * - Coverage
      - 90% of lines and branches
-     - Not met as a check. ``make coverage`` measured the unit tests and
-       the reduced build's top-level tests at 99.5% of lines (4,334 of
-       4,356) and 98.7% of branches (1,397 of 1,416), every RTL file
-       included, with 60 of the 62 cover points hit. The full build's
-       coverage build did not finish within 38 minutes on a loaded machine,
-       so its rows did not run, and ``c_dr09_inverse_2p16`` and
-       ``c_limbs32_n4096``, which only full-build rows reach, were not hit.
+     - Met. ``make coverage`` gives 99.6% of lines (4,348 of 4,366) and
+       98.7% of branches (1,402 of 1,420) over every RTL file, merged from
+       the unit tests and the top-level tests on both builds, and hits all
+       62 cover points. The lowest file is snk_seq_layer.sv at 92.3% of
+       branches. The known failures top-vl-accuracy and
+       top-red-vl-all_limbs are not run.
 
 Not built yet
 -------------
@@ -161,9 +160,9 @@ Weaknesses
 * Some cover points are reached only in a unit testbench. A full job queue
   of 16, a DR-15 cancellation behind a read error and an AXI_WR record are
   seen in the command unit's testbench, whose sequencer is a stand-in, and
-  16 writes outstanding only in the mover's testbench. No reduced-build
-  top-level test reaches them.
-* The coverage run with the full build's rows costs more than the aim of
-  10 to 15 minutes. The unit tests and the reduced build took about 2,500 CPU
-  seconds, 623 of them in the reduced build's compile, and the full build's
-  compile alone had not finished after 38 minutes of wall time.
+  only the scratchpad's testbench meets a sleeping bank on a port other
+  than the mover's write port. No top-level test reaches them.
+* ``make coverage`` took 1,582 s of wall time and 3,535 CPU-seconds with 3
+  jobs and 3 compiler jobs a build on a loaded 8-core machine, against an
+  aim of 10 to 15 minutes in CI. The full build's compile took 525
+  CPU-seconds and its longest row, keystream, 285.
