@@ -162,6 +162,12 @@ Weaknesses
   seen in the command unit's testbench, whose sequencer is a stand-in, and
   only the scratchpad's testbench meets a sleeping bank on a port other
   than the mover's write port. No top-level test reaches them.
+* 18 lines and 18 branches are hit by no test, all listed in
+  ``build/coverage/uncovered.txt`` after ``make coverage``. Most are in the
+  sequencer: the expander's stop checks in the states between a layer's
+  calls (an abort landing there), the layer walker's WkFinal step, its
+  CAPACITY for more groups than one call can output, and its own field
+  check, which the command unit's check always meets first from the ports.
 * ``make coverage`` took 1,582 s of wall time and 3,535 CPU-seconds with 3
   jobs and 3 compiler jobs a build on a loaded 8-core machine, against an
   aim of 10 to 15 minutes in CI. The full build's compile took 525
