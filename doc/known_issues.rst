@@ -75,10 +75,12 @@ Targets
        within its time budget.
    * - Coverage
      - 90% of lines and branches
-     - Not met as a check. The unit tests alone give 99.2% of lines and
-       98.4% of branches of the files they reach, but the top-level tests
-       have not finished a coverage build, so snk_seq.sv and snk_top.sv
-       have no figure and ``make coverage`` fails.
+     - Met. ``make coverage`` gives 99.6% of lines (4,348 of 4,366) and
+       98.7% of branches (1,402 of 1,420) over every RTL file, merged from
+       the unit tests and the top-level tests on both builds, and hits all
+       62 cover points. The lowest file is snk_seq_layer.sv at 92.3% of
+       branches. The known failures top-vl-accuracy and
+       top-red-vl-all_limbs are not run.
 
 Not built yet
 -------------
@@ -187,3 +189,18 @@ Weaknesses
   than the key directory still return their last word after its valid cycle.
   The expander's unit test and the reduced build's rotsum and conv tests
   passed with it set.
+* Some cover points are reached only in a unit testbench. A full job queue
+  of 16, a DR-15 cancellation behind a read error and an AXI_WR record are
+  seen in the command unit's testbench, whose sequencer is a stand-in, and
+  only the scratchpad's testbench meets a sleeping bank on a port other
+  than the mover's write port. No top-level test reaches them.
+* 18 lines and 18 branches are hit by no test, all listed in
+  ``build/coverage/uncovered.txt`` after ``make coverage``. Most are in the
+  sequencer: the expander's stop checks in the states between a layer's
+  calls (an abort landing there), the layer walker's WkFinal step, its
+  CAPACITY for more groups than one call can output, and its own field
+  check, which the command unit's check always meets first from the ports.
+* ``make coverage`` took 1,582 s of wall time and 3,535 CPU-seconds with 3
+  jobs and 3 compiler jobs a build on a loaded 8-core machine, against an
+  aim of 10 to 15 minutes in CI. The full build's compile took 525
+  CPU-seconds and its longest row, keystream, 285.

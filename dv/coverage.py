@@ -3,119 +3,38 @@
 
 import argparse
 import collections
-import concurrent.futures
 import fnmatch
 import os
 import pathlib
 import re
-import signal
+import resource
 import subprocess
 import sys
 import time
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
-from run_tests import FAIL_PATTERNS, PASS_PATTERN, read_known, read_list  # noqa: E402
+from run_tests import FAIL_PATTERNS, PASS_PATTERN, Runner, read_known, read_list, read_times  # noqa: E402
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 
-# Same options as the simulator hook's Verilator build, plus the coverage counters
-VERILATOR_OPTIONS = [
-    "--binary", "--timing", "--assert", "-O2",
-    "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-TIMESCALEMOD",
-    "--x-assign", "unique", "--x-initial", "unique",
-    "--coverage-line", "--coverage-user",
-]
+# Counters added to the simulator hook's Verilator build
+COVERAGE_OPTIONS = "--coverage-line --coverage-user"
+
+COVER_PAGES = ("v_user", "v_covergroup")
 
 
-class Build:
-    """One Verilator model, shared by every row with the same sources and parameters."""
+class CoverageRunner(Runner):
+    """The test runner's builds and runs, with coverage counters and a data file per row."""
 
-    def __init__(self, top, file_list, c_files, params):
-        self.top = top
-        self.file_list = file_list
-        self.c_files = c_files
-        self.params = params
-        self.rows = []
+    def __init__(self, args, rows, known, times):
+        super().__init__(args, rows, known, times)
+        self.passed_rows = set()
 
-    def key(self):
-        return (self.top, self.file_list, tuple(self.c_files), tuple(self.params))
-
-
-def split_arguments(words):
-    c_files, plusargs, params = [], [], []
-    for word in words:
-        if word.startswith("+RANDOM_START="):
-            continue  # Verilator starts every run from random values anyway
-        if word.startswith("+"):
-            plusargs.append(word)
-        elif word.startswith("-G"):
-            params.append(word)
-        else:
-            c_files.append(word)
-    return c_files, plusargs, params
-
-
-def group_builds(rows):
-    builds = {}
-    for name, _, top, seed, file_list, *rest in rows:
-        c_files, plusargs, params = split_arguments(rest)
-        build = Build(top, file_list, c_files, params)
-        build = builds.setdefault(build.key(), build)
-        build.rows.append((name, seed, plusargs))
-    return list(builds.values())
-
-
-def run_logged(command, log, timeout):
-    """Run a command with its output in a log; returns the exit code, or None past the time limit."""
-    with open(log, "w") as output:
-        process = subprocess.Popen(command, cwd=ROOT, stdout=output, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
-        try:
-            return process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            # Kill the whole group, or the compiler jobs under make outlive the build
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-    with open(log, "a") as output:
-        output.write(f"\nwall-clock limit of {timeout} s reached\n")
-    return None
-
-
-def run_build(build, folder, make_jobs, build_timeout, run_timeout):
-    """Compile one model and run its rows; returns (name, state, seconds, log, data file) per row."""
-    name = build.rows[0][0]
-    model_folder = folder / "models" / name
-    model_folder.mkdir(parents=True, exist_ok=True)
-    include = f"-I{ROOT / 'sw/include'} -I{ROOT / 'dv/model'}"
-    command = ["verilator", *VERILATOR_OPTIONS, "-j", str(make_jobs),
-               "--top-module", build.top, "-Mdir", str(model_folder / "obj"),
-               "-CFLAGS", f"-O1 {include}", *build.params, "-f", build.file_list, *build.c_files]
-    start = time.time()
-    log = model_folder / "build.log"
-    built = run_logged(command, log, build_timeout) == 0
-    print(f"{'BUILT' if built else 'NOBUILD':6} {name} model ({time.time() - start:.0f} s, {log})", flush=True)
-    if not built:
-        return [(row_name, "BUILD", time.time() - start, log, None) for row_name, _, _ in build.rows]
-
-    results = []
-    for row_name, seed, plusargs in build.rows:
-        row_folder = folder / "runs" / row_name
-        row_folder.mkdir(parents=True, exist_ok=True)
-        data = row_folder / "coverage.dat"
-        data.unlink(missing_ok=True)
-        log = row_folder / "run.log"
-        binary = model_folder / "obj" / f"V{build.top}"
-        command = [str(binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
-                   f"+verilator+coverage+file+{data}", *plusargs, f"+SEED={seed}"]
-        row_start = time.time()
-        code = run_logged(command, log, run_timeout)
-        output = log.read_text(errors="replace")
-        passed = code == 0 and PASS_PATTERN.search(output) and not FAIL_PATTERNS.search(output)
-        state = "PASS" if passed else "FAIL"
-        if passed and not data.exists():
-            state = "NODATA"
-        results.append((row_name, state, time.time() - row_start, log, data if state == "PASS" else None))
-    return results
+    def report(self, name, ok, seconds, cpu, log):
+        with self.lock:
+            if ok:
+                self.passed_rows.add(name)
+        super().report(name, ok, seconds, cpu, log)
 
 
 def parse_points(path):
@@ -126,6 +45,16 @@ def parse_points(path):
         key, _, count = line[3:].rpartition("' ")
         fields = dict(part.split("\x02", 1) for part in key.split("\x01") if "\x02" in part)
         yield fields, int(count)
+
+
+def cover_name(fields):
+    """Name of a cover point: its label, or the covergroup bin, or its file and line."""
+    if fields.get("page", "").startswith("v_covergroup"):
+        return fields.get("h", "")
+    label = fields.get("o", "")
+    if label and label != "cover":
+        return label
+    return f"{fields.get('f', '')}:{fields.get('l', '')}"
 
 
 def expand_lines(text):
@@ -168,16 +97,11 @@ def measured_files(file_lists):
     for file_list in file_lists:
         for line in (ROOT / file_list).read_text().splitlines():
             line = line.split("//", 1)[0].strip()
-            if line.endswith(".sv") and line not in files:
+            if line.startswith("-f "):
+                files += [name for name in measured_files([line[3:].strip()]) if name not in files]
+            elif line.endswith(".sv") and line not in files:
                 files.append(line)
     return files
-
-
-def unit_of(file_name):
-    stem = pathlib.PurePath(file_name).stem
-    if file_name.startswith("rtl/if/"):
-        return "interfaces"
-    return stem.split("_")[1] if stem.count("_") else stem
 
 
 def percent(hit, total):
@@ -196,26 +120,39 @@ def summarize(data_file, files, exclusions):
 
     lines = collections.defaultdict(dict)
     branches = collections.defaultdict(dict)
-    covers = {}
     for fields, count in parse_points(data_file):
         file_name = fields.get("f", "")
-        if fields.get("page", "").startswith("v_user"):
-            if file_name.startswith("rtl/"):
-                cover = (file_name, int(fields["l"]), fields.get("o", ""))
-                covers[cover] = covers.get(cover, 0) + count
+        if fields.get("page", "").startswith(COVER_PAGES) or file_name not in files:
             continue
-        if file_name not in files:
-            continue
-        kind = fields.get("t")
         number = int(fields["l"])
         if excluded(exclusions, file_name, source_line(file_name, number)):
             continue
-        if kind == "branch":
+        if fields.get("t") == "branch":
             point = (number, fields.get("n", ""), fields.get("o", ""))
             branches[file_name][point] = branches[file_name].get(point, 0) + count
         for covered in expand_lines(fields.get("S", str(number))):
             lines[file_name][covered] = lines[file_name].get(covered, 0) + count
-    return lines, branches, covers, source_line
+    return lines, branches, source_line
+
+
+def cover_points(data_files):
+    """Hit count of every cover point of the checkers and the testbench, and the rows that hit it."""
+    counts = collections.defaultdict(int)
+    where = {}
+    hit_by = collections.defaultdict(set)
+    for row_name, data_file in data_files:
+        for fields, count in parse_points(data_file):
+            if not fields.get("page", "").startswith(COVER_PAGES):
+                continue
+            file_name = fields.get("f", "")
+            if not file_name.startswith(("rtl/", "dv/")):
+                continue
+            name = cover_name(fields)
+            counts[name] += count
+            where.setdefault(name, f"{file_name}:{fields.get('l', '')}")
+            if count:
+                hit_by[name].add(row_name)
+    return counts, where, hit_by
 
 
 def write_uncovered(path, lines, branches, source_line):
@@ -237,13 +174,19 @@ def main():
     parser.add_argument("--exclusions", default="dv/coverage_exclusions.txt")
     parser.add_argument("--rtl", action="append", help="file list of the measured RTL (default rtl/snk_rtl.f)")
     parser.add_argument("--build", default="build/coverage")
-    parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--build-timeout", type=int, default=3 * 3600, help="seconds for one model build")
-    parser.add_argument("--timeout", type=int, default=3600, help="seconds for one test run")
-    parser.add_argument("--target", type=float, default=90.0)
-    parser.add_argument("--report-only", action="store_true", help="summarize the last merged data again")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2, help="builds and runs at once")
+    parser.add_argument("--build-jobs", type=int, default=0, help="compiler jobs of one build (default jobs/2)")
+    parser.add_argument("--build-timeout", type=int, default=3600, help="seconds for one build")
+    parser.add_argument("--timeout", type=int, default=900, help="seconds for one run")
+    parser.add_argument("--times", default="dv/test_times.txt", help="CPU seconds of an earlier run, for the order")
+    parser.add_argument("--target", type=float, default=90.0, help="percent of all lines and of all branches")
+    parser.add_argument("--report-only", action="store_true",
+                        help="summarize the data that the selected rows left, without running them")
     args = parser.parse_args()
+    if args.build_jobs <= 0:
+        args.build_jobs = max(1, args.jobs // 2)
 
+    start = time.time()
     lists = args.list or ["dv/tests.txt"]
     folder = pathlib.Path(args.build).resolve()
     folder.mkdir(parents=True, exist_ok=True)
@@ -261,92 +204,105 @@ def main():
                  if row[1] == "verilator" and re.search(args.only, row[0])]
     if not rows:
         raise SystemExit("coverage: no test rows selected")
-    compiled = set(measured_files(sorted({row[4] for row in rows})))
+
+    # A known failure is not run: its coverage would be left out anyway, and some run for hours
+    known = read_known(ROOT / args.known)
+    skipped = [f"not run, known failure: {row[0]} ({known[row[0]]})" for row in rows if row[0] in known]
+    rows = [row for row in rows if row[0] not in known]
+    print("\n".join(skipped))
 
     if not args.report_only:
-        known = read_known(ROOT / args.known)
-        builds = group_builds(rows)
-        make_jobs = max(1, (os.cpu_count() or 2) // args.jobs)
+        # Each row writes its counters beside its log; the extra plusarg leaves the builds shared
+        for row in rows:
+            (folder / row[0] / "coverage.dat").unlink(missing_ok=True)
+            row.append(f"+verilator+coverage+file+{folder / row[0] / 'coverage.dat'}")
+        os.environ["SIM_VERILATOR_OPTIONS"] = COVERAGE_OPTIONS
+        CoverageRunner(args, rows, {}, read_times(args.times)).start()
 
-        data_files = []
-        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            futures = [pool.submit(run_build, build, folder, make_jobs, args.build_timeout, args.timeout)
-                       for build in builds]
-            for future in concurrent.futures.as_completed(futures):
-                for name, state, seconds, log, data in future.result():
-                    print(f"{state:6} {name} ({seconds:.0f} s, {log})", flush=True)
-                    if data:
-                        data_files.append(data)
-                    elif name in known and state == "FAIL":
-                        print(f"       known failure, its coverage is left out: {known[name]}")
-                    else:
-                        problems.append(f"{name}: {state}")
-                        tail = log.read_text(errors="replace").splitlines()[-15:]
-                        print("\n".join("       " + line for line in tail), flush=True)
+    # The data of every row whose last run passed
+    data_files = []
+    for row in rows:
+        log = folder / row[0] / "run.log"
+        data = folder / row[0] / "coverage.dat"
+        output = log.read_text(errors="replace") if log.exists() else ""
+        if not PASS_PATTERN.search(output) or FAIL_PATTERNS.search(output):
+            problems.append(f"{row[0]} has no passing run")
+        elif not data.exists():
+            problems.append(f"{row[0]} wrote no coverage data")
+        else:
+            data_files.append((row[0], data))
+    if not data_files:
+        raise SystemExit("coverage: no row has coverage data")
+    merged.unlink(missing_ok=True)
+    subprocess.run(["verilator_coverage", "--write", str(merged), *(str(data) for _, data in data_files)],
+                   cwd=ROOT, check=True)
+    subprocess.run(["verilator_coverage", "--annotate-min", "1", "--annotate", str(folder / "annotated"),
+                    str(merged)], cwd=ROOT, check=True, stdout=subprocess.DEVNULL)
 
-        if not data_files:
-            raise SystemExit("coverage: no test wrote coverage data")
-        merged.unlink(missing_ok=True)
-        subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, sorted(data_files))],
-                       cwd=ROOT, check=True)
-        subprocess.run(["verilator_coverage", "--annotate-min", "1", "--annotate", str(folder / "annotated"),
-                        str(merged)], cwd=ROOT, check=True, stdout=subprocess.DEVNULL)
-    if not merged.exists():
-        raise SystemExit(f"coverage: {merged} does not exist")
-
-    lines, branches, covers, source_line = summarize(merged, files, exclusions)
+    passing = {name for name, _ in data_files}
+    compiled = set(measured_files(sorted({row[4] for row in rows if row[0] in passing})))
+    lines, branches, source_line = summarize(merged, files, exclusions)
     write_uncovered(folder / "uncovered.txt", lines, branches, source_line)
 
-    # Per file, then per unit and in total
+    # Per file in list order, then the total and the lowest files
     report = [f"{'file':36} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6}"]
-    units = collections.defaultdict(lambda: [0, 0, 0, 0])
-    unmeasured = []
+    figures = []
+    line_hit = line_total = branch_hit = branch_total = 0
     for file_name in files:
         file_lines = lines.get(file_name, {})
         file_branches = branches.get(file_name, {})
+        hit = sum(1 for count in file_lines.values() if count)
+        taken = sum(1 for count in file_branches.values() if count)
         if not file_lines and not file_branches:
-            if file_name not in compiled and not excluded(exclusions, file_name, ""):
-                unmeasured.append(file_name)
+            # Packages and plain interfaces hold no statement that Verilator counts
+            if file_name in compiled:
+                report.append(f"{file_name:36} {'no statements':>15}")
+            else:
+                problems.append(f"{file_name} is compiled by no passing row")
+                report.append(f"{file_name:36} {'not compiled':>15}")
             continue
-        line_hit = sum(1 for count in file_lines.values() if count)
-        branch_hit = sum(1 for count in file_branches.values() if count)
-        totals = units[unit_of(file_name)]
-        totals[0] += line_hit
-        totals[1] += len(file_lines)
-        totals[2] += branch_hit
-        totals[3] += len(file_branches)
-        report.append(f"{file_name:36} {line_hit:>7}/{len(file_lines):<7} {percent(line_hit, len(file_lines))} "
-                      f"{branch_hit:>7}/{len(file_branches):<7} {percent(branch_hit, len(file_branches))}")
-
-    report.append("")
-    report.append(f"{'unit':36} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6}")
-    for unit, (line_hit, line_total, branch_hit, branch_total) in sorted(units.items()):
-        report.append(f"{unit:36} {line_hit:>7}/{line_total:<7} {percent(line_hit, line_total)} "
-                      f"{branch_hit:>7}/{branch_total:<7} {percent(branch_hit, branch_total)}")
-    line_hit, line_total, branch_hit, branch_total = (sum(values) for values in zip(*units.values()))
+        figures.append((file_name, 100.0 * hit / max(1, len(file_lines)),
+                        100.0 * taken / max(1, len(file_branches)) if file_branches else 100.0))
+        line_hit += hit
+        line_total += len(file_lines)
+        branch_hit += taken
+        branch_total += len(file_branches)
+        report.append(f"{file_name:36} {hit:>7}/{len(file_lines):<7} {percent(hit, len(file_lines))} "
+                      f"{taken:>7}/{len(file_branches):<7} {percent(taken, len(file_branches))}")
     report.append(f"{'total':36} {line_hit:>7}/{line_total:<7} {percent(line_hit, line_total)} "
                   f"{branch_hit:>7}/{branch_total:<7} {percent(branch_hit, branch_total)}")
+    report.append(f"The {args.target:g}% threshold applies to the total of lines and the total of "
+                  "branches, not to each file.")
+    lowest = sorted(figures, key=lambda figure: min(figure[1], figure[2]))[:5]
+    report.append("lowest files: " + ", ".join(f"{name} ({lines_pc:.1f}% lines, {branches_pc:.1f}% branches)"
+                                               for name, lines_pc, branches_pc in lowest))
 
-    # Cover points of the checkers
-    cover_hit = sum(1 for count in covers.values() if count)
+    # Cover points, each with the rows that hit it
+    counts, where, hit_by = cover_points(data_files)
     report.append("")
-    report.append(f"cover points hit: {cover_hit} of {len(covers)}")
-    for (file_name, number, comment), count in sorted(covers.items()):
-        if not count:
-            report.append(f"  never hit: {file_name}:{number} {comment}")
-            problems.append(f"cover point {file_name}:{number} never hit")
+    report.append(f"cover points hit: {sum(1 for count in counts.values() if count)} of {len(counts)}")
+    for name in sorted(counts, key=lambda name: (where[name], name)):
+        rows_hit = sorted(hit_by[name])
+        shown = ", ".join(rows_hit[:4]) + (f" and {len(rows_hit) - 4} more" if len(rows_hit) > 4 else "")
+        report.append(f"  {name:40} {counts[name]:>10}  {shown or 'never hit'}")
+        if not counts[name]:
+            problems.append(f"cover point {name} ({where[name]}) never hit")
+    if not counts:
+        problems.append("no cover points in the data")
 
     for exclusion in exclusions:
         if not exclusion["used"]:
             report.append(f"exclusion {exclusion['where']} matches no coverage point")
-    for file_name in unmeasured:
-        problems.append(f"{file_name} is not exercised by any selected test")
     if line_total == 0 or 100.0 * line_hit / line_total < args.target:
         problems.append(f"line coverage {percent(line_hit, line_total).strip()}% is below {args.target:g}%")
     if branch_total == 0 or 100.0 * branch_hit / branch_total < args.target:
         problems.append(f"branch coverage {percent(branch_hit, branch_total).strip()}% is below {args.target:g}%")
 
-    report += [""] + [f"FAIL: {problem}" for problem in problems]
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    report.append("")
+    report.append(f"time: {time.time() - start:.0f} s wall, {usage.ru_utime + usage.ru_stime:.0f} s CPU")
+    report += skipped
+    report += [f"FAIL: {problem}" for problem in problems]
     report.append("coverage: PASS" if not problems else f"coverage: FAIL ({len(problems)} problems)")
     text = "\n".join(report) + "\n"
     (folder / "coverage.txt").write_text(text)

@@ -14,6 +14,8 @@
 `include "test_limbs.svh"
 `include "test_capacity.svh"
 `include "test_random.svh"
+`include "test_layer_errors.svh"
+`include "test_rotsum_errors.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -38,6 +40,8 @@
       "all_limbs": test_all_limbs();
       "capacity": test_capacity();
       "random": test_random();
+      "layer_errors": test_layer_errors();
+      "rotsum_errors": test_rotsum_errors();
       default: fail("tb", $sformatf("no test named %s", name));
     endcase
   endtask
