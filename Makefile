@@ -22,8 +22,12 @@ lint-slang-%:
 	slang --top snk_top -Werror --error-limit=50 -f $(RTL_$*)
 
 # Unit and top-level tests, directed and random on fixed seeds
+# CI runs the simulator's rows here and every Verilator row under make coverage
+TEST_SIMULATORS ?= sim verilator
+
 test: test-model
-	$(PYTHON) dv/run_tests.py --list dv/tests.txt --known dv/known_failures.txt --build $(BUILD)/tests
+	$(PYTHON) dv/run_tests.py --list dv/tests.txt --known dv/known_failures.txt --build $(BUILD)/tests \
+	  --simulators "$(TEST_SIMULATORS)"
 
 MODEL_SOURCES := dv/model/snk_model.c dv/model/snk_ckks.c dv/model/snk_image.c dv/model/snk_dpi.c
 

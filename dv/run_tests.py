@@ -248,11 +248,13 @@ def main():
     parser.add_argument("--times", default="dv/test_times.txt", help="CPU seconds of an earlier run, for the order")
     parser.add_argument("--save-times", default="", help="write this run's CPU seconds here")
     parser.add_argument("--only", default="", help="regular expression on test names")
+    parser.add_argument("--simulators", default="sim verilator", help="simulator column values to run")
     args = parser.parse_args()
     if args.build_jobs <= 0:
         args.build_jobs = max(1, args.jobs // 2)
 
-    rows = [row for row in read_list(args.list) if re.search(args.only, row[0])]
+    simulators = args.simulators.split()
+    rows = [row for row in read_list(args.list) if re.search(args.only, row[0]) and row[1] in simulators]
     if not rows:
         print("no tests selected")
         return 1
