@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Prove a routed unit netlist equal to its RTL with eqcheck.
 # usage: eqcheck.sh UNIT FILE_LIST NETLIST STAGES_DIR WORK_DIR "DEFINES" LIBERTY...
-# EQ_CLOCKS names the clock ports (clk), EQ_THREADS and EQ_BUDGET_S the search's threads and seconds.
+# EQ_CLOCKS names the clock ports (clk), EQ_RESET a reset input held for the job's first
+# cycles (rst_n), EQ_THREADS and EQ_BUDGET_S the search's threads and seconds.
 set -euo pipefail
 
 unit=$1
@@ -49,6 +50,12 @@ clock_list=$(printf "'%s', " $clocks)
   # A second clock port is a gated copy of clk; the pulse rule takes it for a crossing
   if [ "$(wc -w <<<"$clocks")" -gt 1 ]; then
     echo "control_rule: off"
+  fi
+  # Synthesis may re-encode state that the reset sets, and the search then
+  # finds no partner for those registers unless both designs start from reset
+  if [ -n "${EQ_RESET:-}" ]; then
+    echo "reset: {${EQ_RESET}: 0}"
+    echo "reset_cycles: ${EQ_RESET_CYCLES:-2}"
   fi
   echo "hints: ['in/stages']"
   echo "report_json: 'report.json'"

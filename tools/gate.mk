@@ -1,22 +1,57 @@
-# Gate-level start from unknown values: one unit's reduced-build netlist in
-# Poppy with the PDK's cell models and timing checks off. Include this after
-# the synthesis rules, which give SYN_BUILD and the netlist's own rule.
+# Gate-level runs in Poppy with the PDK's cell models and timing checks off.
+# Include this after the synthesis rules, which give SYN_BUILD and the
+# netlists' own rules.
 
+GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELLS = $(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v) $(GATE_CELL_DIR)/empty.v
+GATE_SIM = poppy sim --timescale 1ns/1ps -nospecify $(addprefix -v ,$(GATE_CELLS))
+
+.PHONY: gate gate-xstart gate-top-regs gate-top-rotsum
+
+gate: gate-xstart gate-top-regs
+
+# One unit's netlist alone from unknown values, with random known inputs
 GATE_UNIT ?= snk_pwr
 GATE_TB ?= dv/unit/pwr/tb_snk_pwr_gate.sv
 GATE_TOP ?= tb_snk_pwr_gate
 GATE_SEED ?= 1
-GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GATE_CELLS = $(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v) $(GATE_CELL_DIR)/empty.v
 GATE_DIR = $(SYN_BUILD)/gate/$(GATE_UNIT)
-
-.PHONY: gate-xstart
 
 # Poppy exits 1 on $error; the pass line must be there as well
 gate-xstart: $(SYN_BUILD)/reduced/$(GATE_UNIT)/$(GATE_UNIT).v $(GATE_TB)
 	mkdir -p $(GATE_DIR)
-	poppy sim --cache $(GATE_DIR)/cache --top $(GATE_TOP) --seed $(GATE_SEED) -nospecify \
-	  $(addprefix -v ,$(GATE_CELLS)) $(GATE_TB) $< +SEED=$(GATE_SEED) >$(GATE_DIR)/sim.log 2>&1 || \
+	$(GATE_SIM) --cache $(GATE_DIR)/cache --top $(GATE_TOP) --seed $(GATE_SEED) \
+	  $(GATE_TB) $< +SEED=$(GATE_SEED) >$(GATE_DIR)/sim.log 2>&1 || \
 	  { tail -20 $(GATE_DIR)/sim.log; exit 1; }
 	grep -q '^TEST PASSED' $(GATE_DIR)/sim.log || { tail -20 $(GATE_DIR)/sim.log; exit 1; }
 	grep '^TEST PASSED' $(GATE_DIR)/sim.log
+
+# The top-level testbench with every unit's netlist behind its RTL ports; the
+# top's wiring, clock gates and the macros' models stay behavioral
+GATE_TOP_DIR = $(SYN_BUILD)/gate/top
+GATE_WRAPPERS = $(foreach unit,$(UNITS),$(GATE_TOP_DIR)/$(unit)_wrap.sv)
+GATE_NETLISTS = $(foreach unit,$(UNITS),$(GATE_TOP_DIR)/$(unit)_netlist.v)
+GATE_C_FILES = dv/tb/snk_tb_mem.c dv/tb/snk_tb_model.c dv/tb/snk_tb_regs.c dv/tb/snk_tb_score.c \
+  $(MODEL_SOURCES)
+GATE_TOP_SEED ?= 2
+
+define gate_wrap
+$$(GATE_TOP_DIR)/$(1)_wrap.sv: $$(SYN_BUILD)/reduced/$(1)/$(1).v dv/gate/wrap_netlist.py
+	mkdir -p $$(@D)
+	$$(PYTHON) dv/gate/wrap_netlist.py $(1) rtl/$(1).sv $$< $$(@D)
+endef
+$(foreach unit,$(UNITS),$(eval $(call gate_wrap,$(unit))))
+
+define gate_top
+gate-top-$(1): $$(GATE_WRAPPERS) dv/gate/top_gate.f dv/gate/fakeram7_models.sv
+	mkdir -p $$(GATE_TOP_DIR)/$(1)
+	/usr/bin/time -f '%e s, %M kB' -o $$(GATE_TOP_DIR)/$(1)/time.txt \
+	  $$(GATE_SIM) --cache $$(GATE_TOP_DIR)/cache --top tb --seed $$(GATE_TOP_SEED) \
+	  --c-include sw/include --c-include dv/model -f dv/gate/top_gate.f $$(GATE_WRAPPERS) $$(GATE_NETLISTS) \
+	  $$(GATE_C_FILES) +TEST=$(1) +SEED=$$(GATE_TOP_SEED) >$$(GATE_TOP_DIR)/$(1)/sim.log 2>&1 || \
+	  { tail -20 $$(GATE_TOP_DIR)/$(1)/sim.log; exit 1; }
+	grep -q '^TEST PASSED' $$(GATE_TOP_DIR)/$(1)/sim.log || { tail -20 $$(GATE_TOP_DIR)/$(1)/sim.log; exit 1; }
+	grep '^TEST PASSED' $$(GATE_TOP_DIR)/$(1)/sim.log
+	cat $$(GATE_TOP_DIR)/$(1)/time.txt
+endef
+$(foreach test,regs rotsum,$(eval $(call gate_top,$(test))))

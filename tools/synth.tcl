@@ -46,6 +46,17 @@ set rtl_options [list -top $top]
 foreach name [concat $defines $list_defines] {
   lappend rtl_options -define $name
 }
+# A part of a unit: parameters of its top and modules left as black boxes
+if {[info exists ::env(SYNTH_PARAMETERS)]} {
+  foreach assignment $::env(SYNTH_PARAMETERS) {
+    lappend rtl_options -parameter $assignment
+  }
+}
+if {[info exists ::env(SYNTH_BLACKBOXES)]} {
+  foreach module $::env(SYNTH_BLACKBOXES) {
+    lappend rtl_options -blackbox $module
+  }
+}
 read_rtl {*}$rtl_options {*}$sources
 
 set_design_rules -same_polarity
@@ -60,7 +71,10 @@ set_thread_count $threads
 link_design $top
 read_sdc $sdc
 
-synthesize -stages $out_dir/stages
+# The fastest build of a part shows the least delay of a path that crosses into
+# another part, where the default build trades spare time for area
+set goal [expr {[info exists ::env(SYNTH_GOAL)] ? $::env(SYNTH_GOAL) : "balanced"}]
+synthesize -goal $goal -stages $out_dir/stages
 write_netlist $out_dir/$top.v
 
 # Reports
