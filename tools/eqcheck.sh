@@ -2,7 +2,7 @@
 # Prove a routed unit netlist equal to its RTL with eqcheck.
 # usage: eqcheck.sh UNIT FILE_LIST NETLIST STAGES_DIR WORK_DIR "DEFINES" LIBERTY...
 # EQ_CLOCKS names the clock ports (clk), EQ_RESET a reset input held for the job's first
-# cycles (rst_n), EQ_THREADS and EQ_BUDGET_S the search's threads and seconds.
+# cycles (rst_n), EQ_THREADS, EQ_BUDGET_S and EQ_MEM_GB the search's threads, seconds and memory.
 set -euo pipefail
 
 unit=$1
@@ -62,6 +62,9 @@ clock_list=$(printf "'%s', " $clocks)
   echo "log_file: 'eqcheck.log'"
   echo "budget_wall_s: ${EQ_BUDGET_S:-3600}"
   echo "threads: ${EQ_THREADS:-4}"
+  if [ -n "${EQ_MEM_GB:-}" ]; then
+    echo "budget_rss_gb: ${EQ_MEM_GB}"
+  fi
 } >"$work/job.yaml"
 
 cd "$work"

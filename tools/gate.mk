@@ -27,7 +27,9 @@ gate-xstart: $(SYN_BUILD)/reduced/$(GATE_UNIT)/$(GATE_UNIT).v $(GATE_TB)
 	grep '^TEST PASSED' $(GATE_DIR)/sim.log
 
 # The top-level testbench with every unit's netlist behind its RTL ports; the
-# top's wiring, clock gates and the macros' models stay behavioral
+# top's wiring, clock gates and synchronizer stay RTL and the macros take the
+# models in dv/gate. Every netlist starts from X, and its wrapper fails the run
+# on an unknown control output after reset.
 GATE_TOP_DIR = $(SYN_BUILD)/gate/top
 GATE_WRAPPERS = $(foreach unit,$(UNITS),$(GATE_TOP_DIR)/$(unit)_wrap.sv)
 GATE_NETLISTS = $(foreach unit,$(UNITS),$(GATE_TOP_DIR)/$(unit)_netlist.v)
@@ -50,6 +52,7 @@ gate-top-$(1): $$(GATE_WRAPPERS) dv/gate/top_gate.f dv/gate/fakeram7_models.sv
 	  --c-include sw/include --c-include dv/model -f dv/gate/top_gate.f $$(GATE_WRAPPERS) $$(GATE_NETLISTS) \
 	  $$(GATE_C_FILES) +TEST=$(1) +SEED=$$(GATE_TOP_SEED) >$$(GATE_TOP_DIR)/$(1)/sim.log 2>&1 || \
 	  { tail -20 $$(GATE_TOP_DIR)/$(1)/sim.log; exit 1; }
+	! grep -q '^ERROR' $$(GATE_TOP_DIR)/$(1)/sim.log || { grep -m20 '^ERROR' $$(GATE_TOP_DIR)/$(1)/sim.log; exit 1; }
 	grep -q '^TEST PASSED' $$(GATE_TOP_DIR)/$(1)/sim.log || { tail -20 $$(GATE_TOP_DIR)/$(1)/sim.log; exit 1; }
 	grep '^TEST PASSED' $$(GATE_TOP_DIR)/$(1)/sim.log
 	cat $$(GATE_TOP_DIR)/$(1)/time.txt
