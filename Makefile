@@ -75,8 +75,48 @@ $(SYN_BUILD)/$(1)/$(2)/timing.txt: $(SYN_BUILD)/$(1)/$(2)/$(2).v syn/report_timi
 endef
 $(foreach build,$(TOPS),$(foreach unit,$(UNITS),$(eval $(call synth_unit,$(build),$(unit)))))
 
+# The full scratchpad does not fit the build machine's memory flat, so it is
+# synthesized in parts: one bank, one write port's queue, the arbiter, and the
+# ports, arbiter and return path together with every bank a black box
+SPAD_PARTS := snk_spad_bank snk_spad_port snk_spad_arb snk_spad_xbar
+PART_TOP_snk_spad_bank := snk_spad_bank
+PART_PARAMETERS_snk_spad_bank := PORT_WRITE=240 BANK_INDEX=63
+PART_TOP_snk_spad_port := snk_spad_port
+PART_PARAMETERS_snk_spad_port := PORT_WRITE=240 SELF=4
+PART_TOP_snk_spad_arb := snk_spad_arb
+PART_TOP_snk_spad_xbar := snk_spad
+PART_BLACKBOXES_snk_spad_xbar := snk_spad_bank
+
+# Fastest builds of the two ends of the grant path, for the budget of the join
+SPAD_JOIN_PARTS := snk_spad_bank_fast snk_spad_arb_fast
+PART_TOP_snk_spad_bank_fast := snk_spad_bank
+PART_PARAMETERS_snk_spad_bank_fast := $(PART_PARAMETERS_snk_spad_bank)
+PART_GOAL_snk_spad_bank_fast := speed
+PART_TOP_snk_spad_arb_fast := snk_spad_arb
+PART_GOAL_snk_spad_arb_fast := speed
+
+define synth_part
+$(SYN_BUILD)/full/$(1)/$(PART_TOP_$(1)).v: $(SYNTH_SOURCES)
+	mkdir -p $$(@D)
+	SYNTH_PARAMETERS="$(PART_PARAMETERS_$(1))" SYNTH_BLACKBOXES="$(PART_BLACKBOXES_$(1))" \
+	  SYNTH_GOAL=$(or $(PART_GOAL_$(1)),balanced) \
+	  $$(SYNTH_CMD) $(PART_TOP_$(1)) $$(RTL_full) syn/snk_top.sdc $$(@D) $$(SYNTH_THREADS) "$$(SYNTH_DEFINES)" \
+	  $$(ASAP7_WC_LIBS) >$$(@D)/synth.log 2>&1 || { tail -20 $$(@D)/synth.log; exit 1; }
+
+$(SYN_BUILD)/full/$(1)/timing.txt: $(SYN_BUILD)/full/$(1)/$(PART_TOP_$(1)).v syn/report_timing.tcl
+	TOP=$(PART_TOP_$(1)) NAME=$(1) NETLIST=$$< SDC=syn/snk_top.sdc SUMMARY=$$@.part WC_LIBS="$$(ASAP7_WC_LIBS)" \
+	  BC_LIBS="$$(ASAP7_BC_LIBS)" sta -no_splash -exit syn/report_timing.tcl >$$(@D)/timing.log 2>&1
+	mv $$@.part $$@
+endef
+$(foreach part,$(SPAD_PARTS) $(SPAD_JOIN_PARTS),$(eval $(call synth_part,$(part))))
+
+.PHONY: synth-spad-join
+synth-spad-join: $(foreach part,$(SPAD_JOIN_PARTS),$(SYN_BUILD)/full/$(part)/timing.txt)
+	cat $^
+
 # Cells, macros and worst setup and hold slack (ps) of each unit before layout
-synth: $(foreach unit,$(UNITS),$(SYN_BUILD)/full/$(unit)/timing.txt)
+SYNTH_FULL := $(filter-out snk_spad,$(UNITS)) $(SPAD_PARTS)
+synth: $(foreach unit,$(SYNTH_FULL),$(SYN_BUILD)/full/$(unit)/timing.txt)
 	cat $^ | tee $(SYN_BUILD)/full/summary.txt
 
 # Layout of the reduced build unit by unit: every net routed, no router DRC
@@ -84,6 +124,9 @@ synth: $(foreach unit,$(UNITS),$(SYN_BUILD)/full/$(unit)/timing.txt)
 # netlist proved equal to the RTL
 PNR_UNITS ?= $(UNITS)
 UNIT_CLOCKS_snk_dma := clk clk_dp
+# Synthesis re-encodes the sequencer's state machines, so its proof starts both
+# designs from reset
+UNIT_RESET_snk_seq := rst_n
 PNR_SIGNOFF = $(foreach unit,$(PNR_UNITS),$(SYN_BUILD)/pnr/$(unit)/check.txt $(SYN_BUILD)/pnr/$(unit)/equivalent)
 
 define pnr_unit
@@ -102,7 +145,15 @@ $(SYN_BUILD)/pnr/$(1)/check.txt: $(SYN_BUILD)/pnr/$(1)/6_final.v syn/pnr_check.t
 	mv $$@.part $$@
 
 $(SYN_BUILD)/pnr/$(1)/equivalent: $(SYN_BUILD)/pnr/$(1)/6_final.v
-	EQ_CLOCKS="$$(or $$(UNIT_CLOCKS_$(1)),clk)" $$(EQ_CMD) $(1) $$(RTL_reduced) $$< $(SYN_BUILD)/reduced/$(1)/stages $$(@D)/eq "$$(SYNTH_DEFINES)" \
+	EQ_CLOCKS="$$(or $$(UNIT_CLOCKS_$(1)),clk)" EQ_RESET="$$(UNIT_RESET_$(1))" \
+	  $$(EQ_CMD) $(1) $$(RTL_reduced) $$< $(SYN_BUILD)/reduced/$(1)/stages $$(@D)/eq "$$(SYNTH_DEFINES)" \
+	  $$(ASAP7_WC_LIBS) >$$(@D)/eq.log 2>&1 || { tail -5 $$(@D)/eq.log; exit 1; }
+	touch $$@
+
+# The same proof on the netlist before layout, which decides faster
+$(SYN_BUILD)/reduced/$(1)/equivalent: $(SYN_BUILD)/reduced/$(1)/$(1).v
+	EQ_CLOCKS="$$(or $$(UNIT_CLOCKS_$(1)),clk)" EQ_RESET="$$(UNIT_RESET_$(1))" \
+	  $$(EQ_CMD) $(1) $$(RTL_reduced) $$< $$(@D)/stages $$(@D)/eq "$$(SYNTH_DEFINES)" \
 	  $$(ASAP7_WC_LIBS) >$$(@D)/eq.log 2>&1 || { tail -5 $$(@D)/eq.log; exit 1; }
 	touch $$@
 endef

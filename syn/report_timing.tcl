@@ -1,5 +1,6 @@
 # Setup and hold slack of a netlist at the WC and BC corners, ideal clock and no wires
-# Reads TOP, NETLIST, SDC, WC_LIBS, BC_LIBS and SUMMARY from the environment.
+# Reads TOP, NETLIST, SDC, WC_LIBS, BC_LIBS and SUMMARY from the environment, and
+# NAME for the row when a part of a unit is timed.
 
 define_corners WC BC
 foreach corner {WC BC} {
@@ -15,11 +16,12 @@ read_sdc $::env(SDC)
 set cells [llength [get_cells *]]
 set macros [llength [get_cells -quiet -filter "ref_name =~ fakeram*" *]]
 
+set name [expr {[info exists ::env(NAME)] ? $::env(NAME) : $::env(TOP)}]
 set summary [open $::env(SUMMARY) w]
 foreach corner {WC BC} {
   set setup [worst_slack -corner $corner -max]
   set hold [worst_slack -corner $corner -min]
-  puts $summary [format "%-10s %-3s %8d %5d %10.1f %10.1f" $::env(TOP) $corner $cells $macros $setup $hold]
+  puts $summary [format "%-10s %-3s %8d %5d %10.1f %10.1f" $name $corner $cells $macros $setup $hold]
 }
 close $summary
 
