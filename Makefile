@@ -150,7 +150,7 @@ $(SYN_BUILD)/pnr/$(1)/equivalent: $(SYN_BUILD)/pnr/$(1)/6_final.v
 	  $$(ASAP7_WC_LIBS) >$$(@D)/eq.log 2>&1 || { tail -5 $$(@D)/eq.log; exit 1; }
 	touch $$@
 
-# The same proof on the netlist before layout, which decides faster
+# The same proof on the netlist before layout
 $(SYN_BUILD)/reduced/$(1)/equivalent: $(SYN_BUILD)/reduced/$(1)/$(1).v
 	EQ_CLOCKS="$$(or $$(UNIT_CLOCKS_$(1)),clk)" EQ_RESET="$$(UNIT_RESET_$(1))" \
 	  $$(EQ_CMD) $(1) $$(RTL_reduced) $$< $$(@D)/stages $$(@D)/eq "$$(SYNTH_DEFINES)" \
@@ -158,6 +158,16 @@ $(SYN_BUILD)/reduced/$(1)/equivalent: $(SYN_BUILD)/reduced/$(1)/$(1).v
 	touch $$@
 endef
 $(foreach unit,$(UNITS),$(eval $(call pnr_unit,$(unit))))
+
+# The sequencer's two halves as tops of their own, whose proofs are smaller
+SEQ_PARTS := snk_seq_expand snk_seq_dispatch
+UNIT_RESET_snk_seq_expand := rst_n
+UNIT_RESET_snk_seq_dispatch := rst_n
+$(foreach unit,$(SEQ_PARTS),$(eval $(call synth_unit,reduced,$(unit))))
+$(foreach unit,$(SEQ_PARTS),$(eval $(call pnr_unit,$(unit))))
+
+.PHONY: equivalent-seq-parts
+equivalent-seq-parts: $(foreach unit,$(SEQ_PARTS),$(SYN_BUILD)/reduced/$(unit)/equivalent)
 
 # Instances, worst setup and hold slack (ps), unrouted nets and DRC violations
 pnr: $(PNR_SIGNOFF)
