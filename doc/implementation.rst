@@ -118,15 +118,42 @@ there that is not a logic depth.
      - -19.3
      - 661.7
      - -27.7
-   * - snk_spad
-     - not measured
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+   * - snk_spad_bank
+     - 35b8c00
+     - 21,194
+     - 20
+     - 173
+     - 364.3
+     - -27.1
+     - 836.0
+     - -39.6
+   * - snk_spad_port
+     - 35b8c00
+     - 14,524
+     - 0
+     - 163
+     - 348.7
+     - -27.0
+     - 828.2
+     - -30.7
+   * - snk_spad_arb
+     - 35b8c00
+     - 2,459
+     - 0
+     - 8
+     - 163.4
+     - -26.7
+     - 512.5
+     - -30.5
+   * - snk_spad_xbar
+     - 35b8c00
+     - 646,512
+     - 0
+     - 10
+     - not run
+     - not run
+     - not run
+     - not run
    * - snk_ntt
      - 7f1ee2b
      - 657,136
@@ -206,9 +233,149 @@ it enters a multiplier.
      - ``x2_coeff[2]`` to ``g_lane[23].g_follow.u_modmul.s1_lo[53]``
      - 17
 
-The scratchpad of the full build (128 half-banks behind a crossbar of eight
-requesters) passed 16 GB of memory in synthesis on the 24 GB machine and was
-stopped, so it has no figure yet.
+Full-build scratchpad in parts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The full scratchpad does not synthesize flat on the 24 GB build machine, so
+``make synth`` takes it in parts from the same file list and SDC. The parts
+are rows of the table above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Top
+     - Contents
+     - CPU time
+     - Peak memory
+   * - snk_spad_bank
+     - ``snk_spad_bank``
+     - Bank 63 with its two half-bank arrays of 10 macros each, its slot
+       select and its access and read-data registers
+     - 7 s
+     - 307 MB
+   * - snk_spad_port
+     - ``snk_spad_port``
+     - The queue of one write port (port 4), the widest of the eight
+     - 4 s
+     - 138 MB
+   * - snk_spad_arb
+     - ``snk_spad_arb``
+     - The arbiter
+     - 4 s
+     - 85 MB
+   * - snk_spad_xbar
+     - ``snk_spad``
+     - The eight port queues, the arbiter and the return path, with every
+       bank a black box
+     - XBAR_CPU
+     - XBAR_MEM
+
+The 64 banks differ only in their index, so one bank stands for all of them.
+The CPU times and peak memory are synthesis alone, as the synthesis log gives
+them. Nearly all of the crossbar row is the return multiplexer. Its first run
+was ended by the machine running out of memory, and the second wrote its
+netlist after about 38 minutes on the shared machine. Its STA columns were
+not run for lack of time. Note also that synthesis writes the 64 banks as
+black boxes with their parameters, which a timer may refuse.
+
+The bank row's STA figures were written by its timing step, which then
+stopped with an error because its script was edited while it ran. The figures
+come before that point in the script, and the step has not been run again.
+
+Two kinds of path cross between the banks and the rest.
+
+* The grant path starts at the head registers of a port queue
+  (``entry_valid``, ``entry_wait`` and ``entry_target`` in ``snk_spad_port``),
+  runs through the arbiter to ``grant``, and ends at the access registers of
+  every half-bank (``access_q``, ``write_q``, ``addr_q`` and ``data_q`` in
+  ``snk_spad_bank``) through the bank's slot select. The arbiter also takes
+  ``bank_ready`` from every bank. It is combinational from the bank's
+  ``sleep_q`` and from the ``asleep`` register of the RAM wrapper, so a bank's
+  ready travels to the arbiter and the grant travels back in the same cycle.
+* The return path starts at a half-bank's read-data register and ends at the
+  port response register ``rsp_data`` in ``snk_spad``, through the 128-way
+  return multiplexer.
+
+Each part alone gets the SDC's budget, 30% of the period outside every port.
+The arbiter alone therefore has 40% between its inputs and ``grant``, and the
+bank has 70% from ``grant`` to its access registers. In the crossbar row
+synthesis takes a black box's inputs as due at 60% of the period and its
+outputs as valid from 40%, so there the crossbar has 60% to bring the grant to
+the bank pins. None of these splits adds up for the grant path, which is
+combinational through both sides. The default builds also trade any time
+beyond their share for area, so to judge the joined path we take the least
+delay of each end from builds for speed (``make synth-spad-join``), and add
+the wire between them.
+
+The wire is estimated on a full-size floorplan. A fakeram7_256x256 macro is
+33.25 um by 84.0 um, or 37.25 um by 88.0 um with its 2 um halo. The
+scratchpad has 64 banks of two half-banks of 10 macros each, 1,280 macros
+that take 4.20 mm2 with their halos. With the macros at 70% of the core and
+the rest left for the bank logic, the crossbar and their routes, the core is
+about 6.0 mm2, a square of 2.45 mm. With the port queues and the arbiter in
+the middle, the access registers of a corner half-bank are about 2.2 mm away
+(Manhattan distance to the macros' pin edge).
+
+For the wire delay we take M6 and M7, the upper routing layers of the
+reference flow, at 12.2 ohm/um and 0.162 fF/um (the mean of the two layers in
+the platform's RC settings), with BUFx12f repeaters at the slow corner. From
+its NLDM table the repeater has about 21 ps of intrinsic delay, 0.556 kohm of
+drive resistance and 2.18 fF of input capacitance. The best spacing is then
+sqrt(2 x (21 + 0.556 x 2.18) / (0.0122 x 0.162)) = 150 um, and the delay per
+length is 2 x 22.3 / 150 + 0.556 x 0.162 + 0.0122 x 2.18 = 0.41 ps/um. The
+2.2 mm to a corner cost about 900 ps each way, before the branches of a
+broadcast to 128 half-banks.
+
+.. list-table:: Grant path of the full scratchpad at WC (ps)
+   :header-rows: 1
+
+   * - Segment
+     - From the port queue
+     - With a corner bank's ready
+   * - Register clock to output (DFFHQNx1, about 3 fF)
+     - 90
+     - 90
+   * - Head valid from the wait counts, or the bank's ready
+     - 40
+     - 47
+   * - Wire from a corner bank to the arbiter
+     - 0
+     - 900
+   * - Arbiter, worst input to ``grant`` (speed build)
+     - 576
+     - 576
+   * - Wire from the arbiter to a corner half-bank
+     - 900
+     - 900
+   * - Slot select, worst input to an access register (speed build)
+     - 569
+     - 569
+   * - Setup and clock uncertainty
+     - 61
+     - 61
+   * - Total, against a period of 2,222
+     - 2,236
+     - 3,143
+
+The crossbar row points the same way. Its latest path by the synthesis
+estimate runs from ``g_bank[60].u_bank/ready`` to ``g_bank[0].u_bank/grant[5]``,
+the round trip of ready, and meets the clock by 10 ps with the black boxes'
+guessed times alone, which leave the arbiter 20% of the period and no wire.
+
+So the grant path cannot meet 450 MHz at the full size. From a port queue to
+the farthest half-bank it comes out 14 ps over the period with no margin for
+placement, and with a corner bank's ready in the same cycle it is about 920
+ps over. The bank's ready and the grant each need a register stage near the
+banks, or a cycle of their own. That is a change to the RTL and to the
+scratchpad's latency, which the documents state as four cycles from grant to
+data, and it is left to the designers.
+
+The return path has a register at both ends. It takes the clock-to-output
+time, the same 900 ps of wire and the return multiplexer, which has 7 levels
+of two-way selection. It fits the period if the multiplexer is built as a
+tree along the banks. Gathered in the middle, its 147,456 inputs would need
+a bundle of wires about 2 mm wide on four layers.
 
 Layout of the reduced build
 ---------------------------
@@ -231,11 +398,12 @@ short of hold at BC once the detailed routes were extracted.
 
 The snk_spad row was laid out on the RTL of commit 5cd47ae with the port delays
 and hold margin above. The snk_ntt row was measured on the RTL of commit
-693b3c3, after the NTT's stages were rebalanced. The other rows were recorded
-in commit c3e6666 from the RTL of that time, before the multiplier, the
-converter and the row queue changed. All rows but snk_spad were laid out with
-the port delays counted from the clock port and a hold margin of 10 ps, and
-have not been laid out again since.
+693b3c3, after the NTT's stages were rebalanced. The snk_cmd, snk_auto and
+snk_pwr rows were laid out again on the RTL of commit 35b8c00 with the current
+port delays and hold margin. The other rows were recorded in commit c3e6666 from the RTL
+of that time, before the multiplier, the converter and the row queue changed.
+They were laid out with the port delays counted from the clock port and a
+hold margin of 10 ps, and have not been laid out again since.
 
 .. list-table:: Reduced build after routing (ps)
    :header-rows: 1
@@ -251,12 +419,12 @@ have not been laid out again since.
      - DRC
      - Equivalence
    * - snk_cmd
-     - 40,619
-     - 128,870
-     - 152.1
-     - 57.6
-     - 507.6
-     - 8.5
+     - 40,995
+     - 138,716
+     - 122.8
+     - 95.8
+     - 634.5
+     - 34.6
      - 0
      - 0
      - proved
@@ -312,11 +480,11 @@ have not been laid out again since.
      - proved
    * - snk_auto
      - 4,449
-     - 15,641
-     - 768.5
-     - 50.6
-     - 806.0
-     - 9.4
+     - 16,628
+     - 675.0
+     - 101.7
+     - 761.3
+     - 38.6
      - 0
      - 0
      - proved
@@ -332,11 +500,11 @@ have not been laid out again since.
      - proved
    * - snk_pwr
      - 98
-     - 384
-     - 537.5
-     - 62.1
-     - 692.0
-     - 9.2
+     - 416
+     - 548.8
+     - 96.0
+     - 709.8
+     - 40.8
      - 0
      - 0
      - proved
@@ -363,12 +531,85 @@ the register and leaves the unit in the same cycle, where the SDC leaves it
 can register the request at the port.
 
 The equivalence check of the sequencer gave no answer within its 24-minute
-budget. It found no partner for 4,356 registers and asks for the reset to be
+budget. It found no partner for 4,356 registers and asked for the reset to be
 named in the job (``rst_n`` at 0), which synthesis took as the reset when it
-chose new state codes. The job writer does not name a reset yet, so that unit
-is still unproved.
+chose new state codes. The job for the sequencer now starts both designs from
+two cycles of reset (``UNIT_RESET_snk_seq`` in the Makefile), so the claim is
+equivalence from reset for that unit alone. The other units keep the claim
+without a reset.
+
+The method is tried first on the netlist before layout
+(``$(BUILD)/syn/reduced/<unit>/equivalent``), which takes the same job. On
+the RTL of commit 35b8c00 the reduced sequencer is 277,494 cells with 69,449
+registers, since the dispatcher's queues are now 32 deep. With the reset
+named, its check still gave no answer within 45 minutes. On the loaded build
+machine it got 422 s of CPU time in that while, peaked at 5.5 GB, and ran out
+of time while still reading the two designs, so it compared no point and
+found no difference. Whether naming the reset is enough is therefore still
+open. The sequencer's halves can also be checked as tops of their own
+(``make equivalent-seq-parts``), but the dispatcher alone holds 258,726 of
+the cells and 67,109 of the registers, so the split along the expander and
+the dispatcher does not make the job much smaller. The expander alone
+(49,883 cells, 8,896 registers) is proved equal to its RTL from reset in 9
+minutes (126 s of CPU time, 2.2 GB). The dispatcher's own check has no
+answer yet.
 
 The mover has a second clock port, ``clk_dp``, its gated datapath clock. The
 SDC defines it as a clock of the same period when the port exists, and the
 equivalence job then lists both clocks with the pulse rule off, so glitches
 and crossings between the two are not checked there.
+
+Gate level
+----------
+
+``make gate`` runs the reduced build's synthesized netlists in the simulator
+with the PDK's cell models and timing checks off. It is a release target and
+runs outside CI. It has two parts.
+
+* ``make gate-xstart`` runs the power controller's netlist alone from unknown
+  values, with random known inputs, and fails if any output is unknown in
+  the 2,000 cycles after a 32-cycle reset.
+* ``make gate-top-regs`` runs the top-level register test (row top-red-regs)
+  with all nine units' netlists in place of their RTL. The top level, its
+  clock gates and the QREQn synchronizer stay RTL, and the macros take the
+  models in ``dv/gate/fakeram7_models.sv``, which give read data only in the
+  cycle after a read, as the RAM wrapper's own model does.
+
+The rotation sum (row top-red-rotsum) runs the same way as
+``make gate-top-rotsum``, outside ``make gate``, because it did not finish in
+the time it was given (see the table below).
+
+``dv/gate/wrap_netlist.py`` puts each netlist behind its unit's RTL header, so
+the interfaces of the top level connect unchanged. Every netlist starts from
+unknown values, and the wrapper fails the run if a control output (a valid,
+ready, flush, busy, clock enable, bank sleep or power-state bit) is unknown
+at any clock edge after the unit's first edge out of reset. Payload such as
+addresses, data and error codes is not checked, because it is only read with
+its valid.
+
+The cell models have no delays, and the clock gates are RTL, so a gated clock
+rises a delta cycle after ``clk``. To keep a unit on a gated clock from
+sampling a value that a unit on ``clk`` changed at the same edge, the wrapper
+delays every output by 1 ps. The top level's own timescale is set to 1 ns
+with 1 ps precision for this run.
+
+The wrapper's check was tried on a copy of the scratchpad's wrapper whose
+reset input was tied off. The run then failed with 8,313 unknown control
+outputs (the scratchpad's own, and the mover's that follow them), while the
+testbench alone still printed its pass line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result on the RTL of commit 35b8c00
+     - Wall time, peak memory
+   * - ``make gate-xstart``
+     - passed
+     - about 1 s
+   * - ``make gate-top-regs``
+     - passed, every control output of the nine units known after reset
+     - 38 s, 1.2 GB
+   * - ``make gate-top-rotsum``
+     - stopped unfinished, no result
+     - over 22 min (3 min of CPU time on the loaded machine), 1.4 GB

@@ -67,8 +67,15 @@ Targets
      - no negative slack
      - Met by the synthesis tool's post-layout estimate for every unit of the
        full build that synthesizes (``make synth``, figures and commits in
-       the implementation document). The full build is not laid out, and the
-       full scratchpad does not synthesize on the build machine.
+       the implementation document). The full build is not laid out. The
+       full scratchpad is synthesized in parts, and its grant path does not
+       fit the period once the parts are joined on a full-size floorplan:
+       about 2,236 ps from a port queue to a corner half-bank, and about
+       3,143 ps when a corner bank's ready feeds the same grant
+       (``make synth-spad-join`` with the wire estimate in the implementation
+       document). The part with the ports, arbiter and return path
+       (snk_spad_xbar) did not finish synthesis on the shared build machine,
+       so ``make synth`` fails at that row.
    * - Layout of the reduced build
      - every net routed, no DRC violation, no negative slack, routed netlist
        equal to the RTL
@@ -87,9 +94,9 @@ Targets
 Not built yet
 -------------
 
-* The release's gate-level checks: only the reduced-build power controller's
-  netlist is run from unknown values (``make gate-xstart``), and no
-  synthesized netlist runs a top-level test.
+* The rotation sum on the units' netlists (``make gate-top-rotsum``) has not
+  run to its end. It was stopped unfinished after 22 minutes of wall time on
+  the loaded build machine, so ``make gate`` runs the register test alone.
 * ``make coverage`` and ``make formal`` run outside CI.
 
 Weaknesses
