@@ -268,16 +268,18 @@ are rows of the table above.
      - ``snk_spad``
      - The eight port queues, the arbiter and the return path, with every
        bank a black box
-     - XBAR_CPU
-     - XBAR_MEM
+     - 563 s
+     - 7,179 MB
 
 The 64 banks differ only in their index, so one bank stands for all of them.
 The CPU times and peak memory are synthesis alone, as the synthesis log gives
 them. Nearly all of the crossbar row is the return multiplexer. Its first run
 was ended by the machine running out of memory, and the second wrote its
-netlist after about 38 minutes on the shared machine. Its STA columns were
-not run for lack of time. Note also that synthesis writes the 64 banks as
-black boxes with their parameters, which a timer may refuse.
+netlist after about 38 minutes on the shared machine. Before any repair, with
+wires by fan-out alone, synthesis's own timer gives it a worst setup slack of
+-352.6 ps. Its STA columns were not run for lack of time. Note that synthesis
+writes the 64 banks as black boxes with their parameters, which a timer may
+refuse.
 
 The bank row's STA figures were written by its timing step, which then
 stopped with an error because its script was edited while it ran. The figures
@@ -400,9 +402,9 @@ The snk_spad row was laid out on the RTL of commit 5cd47ae with the port delays
 and hold margin above. The snk_ntt row was measured on the RTL of commit
 693b3c3, after the NTT's stages were rebalanced. The snk_cmd, snk_auto and
 snk_pwr rows were laid out again on the RTL of commit 35b8c00 with the current
-port delays and hold margin. The other rows were recorded in commit c3e6666 from the RTL
-of that time, before the multiplier, the converter and the row queue changed.
-They were laid out with the port delays counted from the clock port and a
+port delays and hold margin. The other rows were recorded in commit c3e6666
+from the RTL of that time, before the multiplier, the converter and the row
+queue changed. They were laid out with the port delays counted from the clock port and a
 hold margin of 10 ps, and have not been laid out again since.
 
 .. list-table:: Reduced build after routing (ps)

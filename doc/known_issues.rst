@@ -73,9 +73,9 @@ Targets
        about 2,236 ps from a port queue to a corner half-bank, and about
        3,143 ps when a corner bank's ready feeds the same grant
        (``make synth-spad-join`` with the wire estimate in the implementation
-       document). The part with the ports, arbiter and return path
-       (snk_spad_xbar) did not finish synthesis on the shared build machine,
-       so ``make synth`` fails at that row.
+       document). ``make synth`` has not completed on the current RTL. The
+       timing step of the ports, arbiter and return path (snk_spad_xbar) was
+       not run, and the bank's timing step stopped after its figures.
    * - Layout of the reduced build
      - every net routed, no DRC violation, no negative slack, routed netlist
        equal to the RTL
