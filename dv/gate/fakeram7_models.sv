@@ -3,8 +3,8 @@
 // Read data is valid only in the cycle after a read, as with the RAM wrapper's
 // own model, so a requester that relies on the held word fails here too.
 module snk_fakeram7_model #(
-    parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 256,
+    parameter  int unsigned WIDTH = 32,
+    parameter  int unsigned DEPTH = 256,
     localparam int unsigned AddrW = $clog2(DEPTH)
 ) (
     input  logic             clk,
