@@ -400,11 +400,11 @@ short of hold at BC once the detailed routes were extracted.
 
 The snk_spad row was laid out on the RTL of commit 5cd47ae with the port delays
 and hold margin above. The snk_ntt row was measured on the RTL of commit
-693b3c3, after the NTT's stages were rebalanced. The snk_cmd, snk_auto and
-snk_pwr rows were laid out again on the RTL of commit 35b8c00 with the current
-port delays and hold margin. The other rows were recorded in commit c3e6666
-from the RTL of that time, before the multiplier, the converter and the row
-queue changed. They were laid out with the port delays counted from the clock port and a
+693b3c3, after the NTT's stages were rebalanced. The snk_cmd, snk_auto,
+snk_bconv and snk_pwr rows were laid out again on the RTL of commit 35b8c00
+with the current port delays and hold margin. The other rows were recorded in
+commit c3e6666 from the RTL of that time, before the multiplier, the converter
+and the row queue changed. They were laid out with the port delays counted from the clock port and a
 hold margin of 10 ps, and have not been laid out again since.
 
 .. list-table:: Reduced build after routing (ps)
@@ -491,12 +491,12 @@ hold margin of 10 ps, and have not been laid out again since.
      - 0
      - proved
    * - snk_bconv
-     - 84,228
-     - 260,474
-     - 66.3
-     - 64.1
-     - 653.9
-     - 6.1
+     - 92,330
+     - 292,841
+     - 49.2
+     - 71.5
+     - 703.1
+     - 24.0
      - 0
      - 0
      - proved
@@ -553,8 +553,13 @@ open. The sequencer's halves can also be checked as tops of their own
 the cells and 67,109 of the registers, so the split along the expander and
 the dispatcher does not make the job much smaller. The expander alone
 (49,883 cells, 8,896 registers) is proved equal to its RTL from reset in 9
-minutes (126 s of CPU time, 2.2 GB). The dispatcher's own check has no
-answer yet.
+minutes (126 s of CPU time, 2.2 GB). The dispatcher alone is proved equal
+to its RTL from reset in 25 minutes (884 s of CPU time, 2.1 GB). Its first
+attempt ran out of its share of time and memory while reading the designs,
+and the check then started again in a leaner way of its own, which is what
+decided. These two proofs cover the halves synthesized as tops of their own,
+not the sequencer's netlist. The same job on the whole sequencer was started
+again after them with a 19-minute budget. SEQ_AGAIN
 
 The mover has a second clock port, ``clk_dp``, its gated datapath clock. The
 SDC defines it as a clock of the same period when the port exists, and the

@@ -79,11 +79,14 @@ Targets
    * - Layout of the reduced build
      - every net routed, no DRC violation, no negative slack, routed netlist
        equal to the RTL
-     - ``make pnr`` routed every unit with no DRC violation. snk_spad and
-       snk_ntt were laid out again on the current constraints and RTL and
-       close at WC and BC. The other rows predate the latest RTL and
-       constraint changes. The sequencer's equivalence check gave no answer
-       within its time budget.
+     - ``make pnr`` routed every unit with no DRC violation. snk_cmd,
+       snk_auto, snk_bconv and snk_pwr were laid out again on the RTL of
+       commit 35b8c00, and snk_spad on unchanged scratchpad RTL, all on the
+       current constraints, and close at WC and BC with their routed netlists
+       proved. snk_ntt's row predates the NTT's last RTL change, and the
+       rows of snk_seq, snk_dma and snk_lanes predate the latest RTL and
+       constraint changes. The sequencer's routed netlist is unproved. Its
+       halves, synthesized apart, are proved from reset.
    * - Coverage
      - 90% of lines and branches
      - Not met as a check. The unit tests alone give 99.2% of lines and
