@@ -559,7 +559,8 @@ attempt ran out of its share of time and memory while reading the designs,
 and the check then started again in a leaner way of its own, which is what
 decided. These two proofs cover the halves synthesized as tops of their own,
 not the sequencer's netlist. The same job on the whole sequencer was started
-again after them with a 19-minute budget. SEQ_AGAIN
+again after them with a 19-minute budget and again gave no answer. It used
+1,681 s of CPU time and 6.4 GB while still reading the designs.
 
 The mover has a second clock port, ``clk_dp``, its gated datapath clock. The
 SDC defines it as a clock of the same period when the port exists, and the
@@ -618,5 +619,6 @@ testbench alone still printed its pass line.
      - passed, every control output of the nine units known after reset
      - 38 s, 1.2 GB
    * - ``make gate-top-rotsum``
-     - stopped unfinished, no result
-     - over 22 min (3 min of CPU time on the loaded machine), 1.4 GB
+     - stopped unfinished: the first of its three jobs completed with both
+       outputs equal to the model at 1,157 us of simulated time
+     - over 41 min (26 min of CPU time on the loaded machine), 1.4 GB

@@ -98,8 +98,9 @@ Not built yet
 -------------
 
 * The rotation sum on the units' netlists (``make gate-top-rotsum``) has not
-  run to its end. It was stopped unfinished after 22 minutes of wall time on
-  the loaded build machine, so ``make gate`` runs the register test alone.
+  run to its end. It was stopped after 41 minutes on the loaded build machine,
+  with the first of its three jobs complete and equal to the model, so
+  ``make gate`` runs the register test alone.
 * ``make coverage`` and ``make formal`` run outside CI.
 
 Weaknesses
