@@ -63,16 +63,26 @@ Targets
      - no negative slack
      - Met by the synthesis tool's post-layout estimate for every unit of the
        full build that synthesizes (``make synth``, figures and commits in
-       the implementation document). The full build is not laid out, and the
-       full scratchpad does not synthesize on the build machine.
+       the implementation document). The full build is not laid out. The
+       full scratchpad is synthesized in parts, and its grant path does not
+       fit the period once the parts are joined on a full-size floorplan:
+       about 2,236 ps from a port queue to a corner half-bank, and about
+       3,143 ps when a corner bank's ready feeds the same grant
+       (``make synth-spad-join`` with the wire estimate in the implementation
+       document). ``make synth`` has not completed on the current RTL. The
+       timing step of the ports, arbiter and return path (snk_spad_xbar) was
+       not run, and the bank's timing step stopped after its figures.
    * - Layout of the reduced build
      - every net routed, no DRC violation, no negative slack, routed netlist
        equal to the RTL
-     - ``make pnr`` routed every unit with no DRC violation. snk_spad and
-       snk_ntt were laid out again on the current constraints and RTL and
-       close at WC and BC. The other rows predate the latest RTL and
-       constraint changes. The sequencer's equivalence check gave no answer
-       within its time budget.
+     - ``make pnr`` routed every unit with no DRC violation. snk_cmd,
+       snk_auto, snk_bconv and snk_pwr were laid out again on the RTL of
+       commit 35b8c00, and snk_spad on unchanged scratchpad RTL, all on the
+       current constraints, and close at WC and BC with their routed netlists
+       proved. snk_ntt's row predates the NTT's last RTL change, and the
+       rows of snk_seq, snk_dma and snk_lanes predate the latest RTL and
+       constraint changes. The sequencer's routed netlist is unproved. Its
+       halves, synthesized apart, are proved from reset.
    * - Coverage
      - 90% of lines and branches
      - Met. ``make coverage`` gives 99.6% of lines (4,348 of 4,366) and
@@ -85,9 +95,10 @@ Targets
 Not built yet
 -------------
 
-* The release's gate-level checks: only the reduced-build power controller's
-  netlist is run from unknown values (``make gate-xstart``), and no
-  synthesized netlist runs a top-level test.
+* The rotation sum on the units' netlists (``make gate-top-rotsum``) has not
+  run to its end. It was stopped after 41 minutes on the loaded build machine,
+  with the first of its three jobs complete and equal to the model, so
+  ``make gate`` runs the register test alone.
 * ``make coverage`` and ``make formal`` run outside CI.
 
 Weaknesses

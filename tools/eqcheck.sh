@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Prove a routed unit netlist equal to its RTL with eqcheck.
 # usage: eqcheck.sh UNIT FILE_LIST NETLIST STAGES_DIR WORK_DIR "DEFINES" LIBERTY...
-# EQ_CLOCKS names the clock ports (clk), EQ_THREADS and EQ_BUDGET_S the search's threads and seconds.
+# EQ_CLOCKS names the clock ports (clk), EQ_RESET a reset input held for the job's first
+# cycles (rst_n), EQ_THREADS, EQ_BUDGET_S and EQ_MEM_GB the search's threads, seconds and memory.
 set -euo pipefail
 
 unit=$1
@@ -50,11 +51,20 @@ clock_list=$(printf "'%s', " $clocks)
   if [ "$(wc -w <<<"$clocks")" -gt 1 ]; then
     echo "control_rule: off"
   fi
+  # Synthesis may re-encode state that the reset sets, and the search then
+  # finds no partner for those registers unless both designs start from reset
+  if [ -n "${EQ_RESET:-}" ]; then
+    echo "reset: {${EQ_RESET}: 0}"
+    echo "reset_cycles: ${EQ_RESET_CYCLES:-2}"
+  fi
   echo "hints: ['in/stages']"
   echo "report_json: 'report.json'"
   echo "log_file: 'eqcheck.log'"
   echo "budget_wall_s: ${EQ_BUDGET_S:-3600}"
   echo "threads: ${EQ_THREADS:-4}"
+  if [ -n "${EQ_MEM_GB:-}" ]; then
+    echo "budget_rss_gb: ${EQ_MEM_GB}"
+  fi
 } >"$work/job.yaml"
 
 cd "$work"
