@@ -10,22 +10,8 @@ failing the run.
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - Test
-     - Reason
-   * - top-accuracy
-     - The accuracy layer (3x3, stride 2, 16x16x16 to 8x8x32 at N = 2^14)
-       takes about 20 million cycles, mostly key streaming in its 64
-       channel-sum calls. That is several hours in the simulator, far past
-       the test runner's limit of 900 s, so the run ends without a figure.
-       Every plan of the layer fits the scratchpad with spilling (the kernel
-       call spills 84 limbs), and the expander's testbench run of the layer
-       alone (``+accuracy``, not in the test list, about 30 minutes) completes
-       with its micro-op results matching the model. That run does not
-       exercise the mover, the NTT, the lanes or the scoreboard.
+No row of ``dv/tests.txt`` fails today, and ``dv/known_failures.txt`` is
+empty.
 
 Targets
 -------
@@ -55,10 +41,12 @@ Targets
        window, gives 298 bank-cycles out of 41.8 million awake).
    * - Accuracy
      - 2^-20 mean, 2^-16 maximum
-     - Not measured on the engine, because top-accuracy does not finish
-       within the test runner's limit.
-       The reference model alone gives 2^-24.1 mean and 2^-21.5 maximum
-       (``make test-model``).
+     - Met by ``make accuracy`` at commit a81dba8, whose datapath and
+       scheduling RTL the later changes of the sequencer leave as they were:
+       2^-24.17 mean and 2^-21.72 maximum against NumPy, in a run of
+       44,980,123 cycles with read data on 48.5% of them. The run took 94
+       minutes in the simulator. It has not been repeated on the current
+       commit.
    * - Core clock, 450 MHz on ASAP7
      - no negative slack
      - Met by the synthesis tool's post-layout estimate for every unit of the
@@ -77,9 +65,9 @@ Targets
        equal to the RTL
      - ``make pnr`` routed every unit with no DRC violation. snk_cmd,
        snk_auto, snk_bconv and snk_pwr were laid out again on the RTL of
-       commit 35b8c00, and snk_spad on unchanged scratchpad RTL, all on the
-       current constraints, and close at WC and BC with their routed netlists
-       proved. snk_ntt's row predates the NTT's last RTL change, and the
+       commit 35b8c00, on the current constraints, and close at WC and BC with their routed netlists
+       proved. snk_spad's layout predates the rewrite of its write data and
+       port queue for a faster Verilator build. snk_ntt's row predates the NTT's last RTL change, and the
        rows of snk_seq, snk_dma and snk_lanes predate the latest RTL and
        constraint changes. The sequencer's routed netlist is unproved. Its
        halves, synthesized apart, are proved from reset.
@@ -88,9 +76,9 @@ Targets
      - Met. ``make coverage`` gives 99.6% of lines (4,348 of 4,366) and
        98.7% of branches (1,402 of 1,420) over every RTL file, merged from
        the unit tests and the top-level tests on both builds, and hits all
-       62 cover points. The lowest file is snk_seq_layer.sv at 92.3% of
-       branches. The known failures top-vl-accuracy and
-       top-red-vl-all_limbs are not run.
+       62 cover points, on the coverage branch before its merge with the
+       random, capacity and lane-range tests. The lowest file is
+       snk_seq_layer.sv at 92.3% of branches.
 
 Not built yet
 -------------
@@ -99,13 +87,17 @@ Not built yet
   run to its end. It was stopped after 41 minutes on the loaded build machine,
   with the first of its three jobs complete and equal to the model, so
   ``make gate`` runs the register test alone.
-* ``make coverage`` and ``make formal`` run outside CI.
+* The register stage that the full scratchpad's grant path needs on a
+  full-size floorplan (see Targets) is not built.
+* Release 1.0 is not stated: the layout rows are not all on the current
+  RTL, ``make synth`` has not completed end to end, the sequencer's routed
+  netlist is unproved and the scratchpad's grant path misses.
 
 Weaknesses
 ----------
 
-* ``make test`` runs the top-level tests in Verilator from one build of the
-  full top and one of the reduced top. On an 8-core machine loaded about
+* The top-level tests run in Verilator from one build of the full top and
+  one of the reduced top. On an 8-core machine loaded about
   five times over, those builds took 352 and 259 CPU-seconds, and the 39
   Verilator rows 955 CPU-seconds in all, top-vl-keystream being the longest
   at 168. The testbench's class ``snk_bench`` took about 120 of those
@@ -114,9 +106,9 @@ Weaknesses
 * A simulator run that reaches the runner's wall-clock limit while it
   compiles its C files leaves the compiler's temporary files in the top
   folder of the clone.
-* A CI run (``.ci/run``) took 31 minutes on an 8-core machine, against an
-  aim of ten. Its long poles are top-accuracy, which runs to the test
-  runner's limit of 900 s, and ``make mutants``, which took 394 s.
+* CI's time on a 2-core machine is estimated from CPU-time sums, not
+  measured: about 190 CPU-minutes before each Verilator row was made to run
+  once, which would have come near the limit of 120 minutes on 2 cores.
 * Synthesis lint (``make elab``) warns 42 times that registers behind a
   unit's clock gate read registers clocked on the same edge. The lint takes
   the clock gate as a black box. The wrapper's simulation model makes the
@@ -124,8 +116,9 @@ Weaknesses
   and hardware sample the same values, but the warning stays.
 * Verilator has no unknown values, so the testbench's check that control
   outputs are known after reset cannot fail there.
-* The simulator twice hit an internal fault on multi-hour runs of the
-  accuracy layer and restarted the simulation.
+* The simulator twice hit an internal fault on earlier multi-hour runs of
+  the accuracy layer and restarted the simulation. The run of commit a81dba8
+  had none.
 * The scoreboard orders regions, not rows, so a read of a part of a region
   that was never written passes once the region's writers have retired. Such
   a read (an extra micro-op from the key-switch expander) was found and
@@ -166,9 +159,9 @@ Weaknesses
 * At 8 lanes the mover's unpack writes one 288-bit row a cycle, so it takes
   read data on at most about 56% of cycles. This limits only the reduced
   build.
-* The full scratchpad (64 banks of 512 rows) does not synthesize on the
-  build machine, which runs out of memory, so its timing is taken from the
-  reduced build's layout only.
+* The full scratchpad (64 banks of 512 rows) does not synthesize whole on
+  the build machine, which runs out of memory, so it is synthesized in parts
+  (bank, port, arbiter, and the crossbar with the banks as black boxes).
 * The random test (rows top-random-s* and top-red-random-s*) draws jobs at
   N = 2^12 only, to keep each row to a few minutes, and draws no KEYDIR,
   ALIGN, bus error or abort. Its draw is weighted by the model's own
@@ -180,22 +173,16 @@ Weaknesses
   element other than 1, so a conjugation counts. "That sum" of the spilled
   placement is the running total, compared with the last source slot by
   quotient. A ROTSUM that rescales at level 0 ends with LEVEL, not CAPACITY.
-* top-red-vl-all_limbs, the Verilator run of top-red-all_limbs, stays in
-  ``dv/known_failures.txt`` because it has not been run since the test began
-  to expect CAPACITY on the reduced build.
 * Mutant M07's equivalence proof holds for the three parameter sets proved.
   A larger scratchpad would need the proof again.
 * The scratchpad row address is 16 bits wide, so BANKS × BANK_ROWS can be at
   most 65,536, and elaboration stops with an error above that. Below 32 lanes
   the scratchpad therefore cannot hold the full build's 2^21 words, and the
-  16-lane rows (top-l16-rotsum, top-l16-conv) run with half of them. The
-  documents do not state this limit.
-* The command unit's checker assertion ``a_record_tracked`` casts the count
-  of descriptors awaiting their record to the width of its index before it
-  compares it with the 32 entries tracked, so it can never fail. A count past
-  32 would show only as a record out of order. Comparing the full-width
-  count with JobQueueDepth + 1 (the specification's 17 entries between
-  RING_HEAD and CPL_INDEX) would close it.
+  16-lane rows (top-l16-rotsum, top-l16-conv) run with half of them.
+* The weight header's log N field is not checked by the engine, and the
+  interface document does not say which weight-header fields are checked.
+* The completion record's field offsets are named in the command unit and
+  again in its checker, not once in the package as the descriptor's are.
 * No row of the test lists sets ``SNK_RAM_STRICT_READ``, so flop arrays other
   than the key directory still return their last word after its valid cycle.
   The expander's unit test and the reduced build's rotsum and conv tests
@@ -215,3 +202,7 @@ Weaknesses
   jobs and 3 compiler jobs a build on a loaded 8-core machine, against an
   aim of 10 to 15 minutes in CI. The full build's compile took 525
   CPU-seconds and its longest row, keystream, 285.
+* unit-expand runs about 300 s on a quiet machine and twice that on a
+  loaded one, against the test runner's limit of 900 s.
+* The scratchpad's 128-way read return fits the period on a full-size
+  floorplan only if its multiplexer is placed as a tree along the banks.
