@@ -41,12 +41,12 @@ Targets
        window, gives 298 bank-cycles out of 41.8 million awake).
    * - Accuracy
      - 2^-20 mean, 2^-16 maximum
-     - Met by ``make accuracy`` at commit a81dba8, whose datapath and
-       scheduling RTL the later changes of the sequencer leave as they were:
-       2^-24.17 mean and 2^-21.72 maximum against NumPy, in a run of
-       44,980,123 cycles with read data on 48.5% of them. The run took 94
-       minutes in the simulator. It has not been repeated on the current
-       commit.
+     - Met by ``make accuracy`` at commit a81dba8: 2^-24.17 mean and
+       2^-21.72 maximum against NumPy, in a run of 44,980,123 cycles with
+       read data on 48.5% of them, which took 94 minutes in the simulator.
+       The RTL has changed since (the sequencer's plan and key-directory
+       reads, the scratchpad's write data), and the run has not been
+       repeated on the current commit.
    * - Core clock, 450 MHz on ASAP7
      - no negative slack
      - Met by the synthesis tool's post-layout estimate for every unit of the
