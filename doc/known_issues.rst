@@ -41,12 +41,10 @@ Targets
        window, gives 298 bank-cycles out of 41.8 million awake).
    * - Accuracy
      - 2^-20 mean, 2^-16 maximum
-     - Met by ``make accuracy`` at commit a81dba8: 2^-24.17 mean and
+     - Met by ``make accuracy`` at commit 37c9a36: 2^-24.17 mean and
        2^-21.72 maximum against NumPy, in a run of 44,980,123 cycles with
-       read data on 48.5% of them, which took 94 minutes in the simulator.
-       The RTL has changed since (the sequencer's plan and key-directory
-       reads, the scratchpad's write data), and the run has not been
-       repeated on the current commit.
+       read data on 48.5% of them, which took 68 minutes in the simulator.
+       Since that commit only the bound checkers have changed.
    * - Core clock, 450 MHz on ASAP7
      - no negative slack
      - Met by the synthesis tool's post-layout estimate for every unit of the
@@ -73,12 +71,11 @@ Targets
        halves, synthesized apart, are proved from reset.
    * - Coverage
      - 90% of lines and branches
-     - Met. ``make coverage`` gives 99.6% of lines (4,348 of 4,366) and
-       98.7% of branches (1,402 of 1,420) over every RTL file, merged from
-       the unit tests and the top-level tests on both builds, and hits all
-       62 cover points, on the coverage branch before its merge with the
-       random, capacity and lane-range tests. The lowest file is
-       snk_seq_layer.sv at 92.3% of branches.
+     - Met. ``make coverage`` gives 99.5% of lines (4,355 of 4,377) and
+       98.5% of branches (1,406 of 1,428) over every RTL file, merged from
+       the unit tests and the top-level Verilator rows on both builds, and
+       hits all 63 cover points. The lowest file is snk_seq_layer.sv at
+       89.7% of branches.
 
 Not built yet
 -------------
@@ -106,9 +103,11 @@ Weaknesses
 * A simulator run that reaches the runner's wall-clock limit while it
   compiles its C files leaves the compiler's temporary files in the top
   folder of the clone.
-* CI's time on a 2-core machine is estimated from CPU-time sums, not
-  measured: about 190 CPU-minutes before each Verilator row was made to run
-  once, which would have come near the limit of 120 minutes on 2 cores.
+* A run of ``.ci/run`` took 33 minutes of wall time and 176 CPU-minutes on
+  an 8-core machine that also ran one long simulation: ``make test`` 10
+  minutes, ``make coverage`` 12, ``make mutants`` 8. On a 2-core machine it
+  would take at least 88 minutes by the CPU time alone, close to CI's limit
+  of 120. That was estimated, not measured.
 * Synthesis lint (``make elab``) warns 42 times that registers behind a
   unit's clock gate read registers clocked on the same edge. The lint takes
   the clock gate as a black box. The wrapper's simulation model makes the
@@ -192,16 +191,15 @@ Weaknesses
   seen in the command unit's testbench, whose sequencer is a stand-in, and
   only the scratchpad's testbench meets a sleeping bank on a port other
   than the mover's write port. No top-level test reaches them.
-* 18 lines and 18 branches are hit by no test, all listed in
+* 22 lines and 22 branches are hit by no test, all listed in
   ``build/coverage/uncovered.txt`` after ``make coverage``. Most are in the
   sequencer: the expander's stop checks in the states between a layer's
   calls (an abort landing there), the layer walker's WkFinal step, its
   CAPACITY for more groups than one call can output, and its own field
   check, which the command unit's check always meets first from the ports.
-* ``make coverage`` took 1,582 s of wall time and 3,535 CPU-seconds with 3
-  jobs and 3 compiler jobs a build on a loaded 8-core machine, against an
-  aim of 10 to 15 minutes in CI. The full build's compile took 525
-  CPU-seconds and its longest row, keystream, 285.
+* ``make coverage`` took 728 s of wall time and 4,026 CPU-seconds in a run
+  of ``.ci/run`` on an 8-core machine that also ran one long simulation,
+  against an aim of 10 to 15 minutes.
 * unit-expand runs about 300 s on a quiet machine and twice that on a
   loaded one, against the test runner's limit of 900 s.
 * The scratchpad's 128-way read return fits the period on a full-size
