@@ -23,20 +23,6 @@ COVERAGE_OPTIONS = "--coverage-line --coverage-user"
 COVER_PAGES = ("v_user", "v_covergroup")
 
 
-class CoverageRunner(Runner):
-    """The test runner's builds and runs, with coverage counters and a data file per row."""
-
-    def __init__(self, args, rows, known, times):
-        super().__init__(args, rows, known, times)
-        self.passed_rows = set()
-
-    def report(self, name, ok, seconds, cpu, log):
-        with self.lock:
-            if ok:
-                self.passed_rows.add(name)
-        super().report(name, ok, seconds, cpu, log)
-
-
 def parse_points(path):
     """Yield the fields of every point in a Verilator coverage data file."""
     for line in path.read_text(errors="replace").splitlines():
@@ -217,7 +203,7 @@ def main():
             (folder / row[0] / "coverage.dat").unlink(missing_ok=True)
             row.append(f"+verilator+coverage+file+{folder / row[0] / 'coverage.dat'}")
         os.environ["SIM_VERILATOR_OPTIONS"] = COVERAGE_OPTIONS
-        CoverageRunner(args, rows, {}, read_times(args.times)).start()
+        Runner(args, rows, {}, read_times(args.times)).start()
 
     # The data of every row whose last run passed
     data_files = []
