@@ -485,6 +485,12 @@ The Q limbs 0 to q_limbs - 1 follow the header, then the special limbs. Limb
 ``j`` lies at ``base + 64 + j*LB``. Weight plaintexts that are applied before
 ModDown carry the special limbs.
 
+The engine reads the header of the first weight plaintext and of the first
+mask of a call for their scale alone. It checks no plaintext header field and
+reads no other plaintext header, so software must write every weight and mask
+at the job's ring degree with the limbs that the arithmetic specification
+gives (section "Weights and masks").
+
 Rotation key
 ~~~~~~~~~~~~
 

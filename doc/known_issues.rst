@@ -178,8 +178,6 @@ Weaknesses
   most 65,536, and elaboration stops with an error above that. Below 32 lanes
   the scratchpad therefore cannot hold the full build's 2^21 words, and the
   16-lane rows (top-l16-rotsum, top-l16-conv) run with half of them.
-* The weight header's log N field is not checked by the engine, and the
-  interface document does not say which weight-header fields are checked.
 * The completion record's field offsets are named in the command unit and
   again in its checker, not once in the package as the descriptor's are.
 * No row of the test lists sets ``SNK_RAM_STRICT_READ``, so flop arrays other
