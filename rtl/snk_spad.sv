@@ -1,8 +1,9 @@
 // Banked scratchpad. Eight requester ports reach BANKS banks through a
-// crossbar with two register stages each way: the port queue and the
-// half-bank access register going in, the half-bank read-data register and
-// the port response register coming back. A read returns exactly four cycles
-// after its grant, so responses come back in request order on every port.
+// crossbar. Going in, a request passes the port queue, the launch register in
+// the middle of the crossbar and the half-bank access register. Coming back,
+// read data passes the half-bank read-data register and the port response
+// register. A read returns exactly five cycles after its grant, so responses
+// come back in request order on every port.
 module snk_spad
   import snk_pkg::*;
 #(
@@ -182,7 +183,38 @@ module snk_spad
       .grant      (grant)
   );
 
-  // Write crossbar. Each granted writer ORs its halves into the half-banks
+  // Launch registers. Every grant is registered here, next to the arbiter,
+  // so that the long wires out to the banks start at a flop.
+  localparam int unsigned WritePorts = Ports - ReadPorts;
+
+  logic [     Ports-1:0]                        launch_valid;
+  logic [     Ports-1:0][     1:0][TargetW-1:0] launch_target;
+  logic [     Ports-1:0][     1:0][RowBits-1:0] launch_addr;
+  logic [WritePorts-1:0][RowW-1:0]              launch_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      launch_valid <= '0;
+    end else begin
+      launch_valid <= grant;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < Ports; p++) begin
+      if (grant[p]) begin
+        launch_target[p] <= head_target[p];
+        launch_addr[p]   <= head_addr[p];
+      end
+    end
+    for (int w = 0; w < WritePorts; w++) begin
+      if (grant[ReadPorts+w]) begin
+        launch_data[w] <= head_data[ReadPorts+w];
+      end
+    end
+  end
+
+  // Write crossbar. Each launched writer ORs its halves into the half-banks
   // they name. Indexing by target, rather than letting every bank scan every
   // writer, is the same logic in synthesis and far less code in Verilator.
   localparam int unsigned Targets = 2 ** TargetW;
@@ -193,11 +225,11 @@ module snk_spad
     for (int t = 0; t < Targets; t++) begin
       half_write_data[t] = '0;
     end
-    for (int p = ReadPorts; p < Ports; p++) begin
+    for (int w = 0; w < WritePorts; w++) begin
       for (int s = 0; s < 2; s++) begin
-        if (grant[p]) begin
-          half_write_data[head_target[p][s]] = half_write_data[head_target[p][s]]
-              | head_data[p][s*HalfW+:HalfW];
+        if (launch_valid[ReadPorts+w]) begin
+          half_write_data[launch_target[ReadPorts+w][s]] =
+              half_write_data[launch_target[ReadPorts+w][s]] | launch_data[w][s*HalfW+:HalfW];
         end
       end
     end
@@ -219,23 +251,23 @@ module snk_spad
         .PORT_WRITE(PortWrite),
         .BANK_INDEX(b)
     ) u_bank (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .grant      (grant),
-        .port_target(head_target),
-        .port_addr  (head_addr),
-        .write_data ({half_write_data[2*b+1], half_write_data[2*b]}),
-        .sleep      (pwr.bank_sleep[b]),
-        .ready      (bank_ready[b]),
-        .half_access(half_access[b]),
-        .half_awake (half_awake[b]),
-        .read_data  (bank_read_data[b])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .launch_valid (launch_valid),
+        .launch_target(launch_target),
+        .launch_addr  (launch_addr),
+        .write_data   ({half_write_data[2*b+1], half_write_data[2*b]}),
+        .sleep        (pwr.bank_sleep[b]),
+        .ready        (bank_ready[b]),
+        .half_access  (half_access[b]),
+        .half_awake   (half_awake[b]),
+        .read_data    (bank_read_data[b])
     );
 
     assign pwr.bank_awake[b] = &half_awake[b];
   end
 
-  // Return path: track each read grant to its read-data register
+  // Return path: track each launched read to its read-data register
   logic [ReadPorts-1:0][ReturnStages-1:0]                   track_valid;
   logic [ReadPorts-1:0][ReturnStages-1:0][1:0][TargetW-1:0] track_target;
 
@@ -245,7 +277,7 @@ module snk_spad
       rsp_valid   <= '0;
     end else begin
       for (int p = 0; p < ReadPorts; p++) begin
-        track_valid[p] <= {track_valid[p][ReturnStages-2:0], grant[p]};
+        track_valid[p] <= {track_valid[p][ReturnStages-2:0], launch_valid[p]};
         rsp_valid[p]   <= track_valid[p][ReturnStages-1];
       end
     end
@@ -253,7 +285,7 @@ module snk_spad
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < ReadPorts; p++) begin
-      track_target[p] <= {track_target[p][ReturnStages-2:0], head_target[p]};
+      track_target[p] <= {track_target[p][ReturnStages-2:0], launch_target[p]};
       if (track_valid[p][ReturnStages-1]) begin
         for (int s = 0; s < 2; s++) begin
           rsp_data[p][s*HalfW+:HalfW] <= bank_read_data

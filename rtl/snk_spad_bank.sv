@@ -1,6 +1,7 @@
 // One scratchpad bank: two half-bank arrays with their access and read-data
-// registers. The bank takes the slot that the arbiter granted to each half,
-// and holds its arrays in retention sleep one cycle after bank_sleep rises.
+// registers. Each half takes the slot that the launch registers name for it.
+// The bank tells the arbiter it is ready through a register, and its arrays
+// enter retention sleep three cycles after bank_sleep rises.
 module snk_spad_bank
   import snk_pkg::*;
 #(
@@ -18,9 +19,9 @@ module snk_spad_bank
     input logic clk,
     input logic rst_n,
 
-    input logic [PORTS-1:0]                         grant,
-    input logic [PORTS-1:0][      1:0][TargetW-1:0] port_target,
-    input logic [PORTS-1:0][      1:0][RowBits-1:0] port_addr,
+    input logic [PORTS-1:0]                         launch_valid,
+    input logic [PORTS-1:0][      1:0][TargetW-1:0] launch_target,
+    input logic [PORTS-1:0][      1:0][RowBits-1:0] launch_addr,
     input logic [      1:0][HalfW-1:0]              write_data,
 
     input  logic                  sleep,
@@ -30,19 +31,29 @@ module snk_spad_bank
     output logic [1:0][HalfW-1:0] read_data
 );
 
-  // Sleep reaches the arrays a cycle late, so an access granted in the cycle
-  // before bank_sleep rose still finds them awake.
-  logic sleep_q;
+  // Ready is a register, so the arbiter sees it a cycle late, and an access
+  // granted on it reaches the arrays two cycles after that. We therefore pass
+  // sleep to the arrays only once bank_sleep has been high for three cycles,
+  // and drop ready at once when bank_sleep rises. A grant taken on a ready of
+  // 1 then always finds the arrays awake.
+  localparam int unsigned SleepHold = 3;
+
+  logic [SleepHold-1:0] sleep_history;
+  logic                 array_sleep;
+  logic                 ready_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sleep_q <= 1'b0;
+      sleep_history <= '0;
+      ready_q       <= 1'b0;
     end else begin
-      sleep_q <= sleep;
+      sleep_history <= {sleep_history[SleepHold-2:0], sleep};
+      ready_q       <= &half_awake && !sleep;
     end
   end
 
-  assign ready = &half_awake && !sleep;
+  assign array_sleep = &sleep_history;
+  assign ready       = ready_q;
 
   for (genvar hb = 0; hb < 2; hb++) begin : g_half
     localparam logic [TargetW-1:0] Self = {BankBits'(BANK_INDEX), 1'(hb)};
@@ -58,10 +69,10 @@ module snk_spad_bank
       hit_addr  = '0;
       for (int i = 0; i < PORTS; i++) begin
         for (int s = 0; s < 2; s++) begin
-          if (grant[i] && port_target[i][s] == Self) begin
+          if (launch_valid[i] && launch_target[i][s] == Self) begin
             hit       = 1'b1;
             hit_write = PORT_WRITE[i];
-            hit_addr  = hit_addr | port_addr[i][s];
+            hit_addr  = hit_addr | launch_addr[i][s];
           end
         end
       end
@@ -100,7 +111,7 @@ module snk_spad_bank
     ) u_ram (
         .clk  (clk),
         .rst_n(rst_n),
-        .sleep(sleep_q),
+        .sleep(array_sleep),
         .awake(half_awake[hb]),
         .en   (access_q),
         .we   (write_q),

@@ -8,9 +8,10 @@ module snk_spad_chk
     localparam int unsigned Ports = 8,
     localparam int unsigned ReadPorts = 4,
     localparam int unsigned RowW = LANES * CoeffW,
+    localparam int unsigned RowBits = clog2_min1(BANK_ROWS),
     localparam int unsigned BankBits = clog2_min1(BANKS),
     localparam int unsigned TargetW = BankBits + 1,
-    localparam int unsigned ReadLatency = 4
+    localparam int unsigned ReadLatency = 5
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,6 +27,7 @@ module snk_spad_chk
     input logic [    Ports-1:0]                   head_valid,
     input logic [    Ports-1:0][1:0][TargetW-1:0] head_target,
     input logic [    Ports-1:0]                   grant,
+    input logic [    Ports-1:0]                   launch_valid,
     input logic [    BANKS-1:0]                   bank_ready,
     input logic [    BANKS-1:0][1:0]              half_access,
     input logic [    BANKS-1:0][1:0]              half_awake,
@@ -74,17 +76,21 @@ module snk_spad_chk
   // Responses: fixed latency from the grant keeps them in request order
   for (genvar p = 0; p < ReadPorts; p++) begin : g_read
     logic [7:0] outstanding;
+    logic [ReadLatency-1:0] grant_history;
 
+    // The history is reset, because grants sampled in reset are unknown
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        outstanding <= '0;
+        outstanding   <= '0;
+        grant_history <= '0;
       end else begin
-        outstanding <= outstanding + 8'(req_valid[p] && req_ready[p]) - 8'(rsp_valid[p]);
+        outstanding   <= outstanding + 8'(req_valid[p] && req_ready[p]) - 8'(rsp_valid[p]);
+        grant_history <= {grant_history[ReadLatency-2:0], grant[p]};
       end
     end
 
     a_rsp_latency :
-    assert property (disable iff (!rst_n) rsp_valid[p] == $past(grant[p], ReadLatency));
+    assert property (disable iff (!rst_n) rsp_valid[p] == grant_history[ReadLatency-1]);
 
     a_rsp_requested :
     assert property (disable iff (!rst_n) rsp_valid[p] |-> outstanding != 0);
@@ -92,6 +98,7 @@ module snk_spad_chk
 
   // Half-banks: one grant each, and only while awake
   logic [BANKS-1:0][1:0] multi_grant;
+  logic [BANKS-1:0][1:0] half_granted;
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
@@ -105,7 +112,8 @@ module snk_spad_chk
             end
           end
         end
-        multi_grant[b][h] = hits > 1;
+        multi_grant[b][h]  = hits > 1;
+        half_granted[b][h] = hits != 0;
       end
     end
   end
@@ -113,8 +121,121 @@ module snk_spad_chk
   a_one_grant :
   assert property (disable iff (!rst_n) multi_grant == '0);
 
+  a_launch_after_grant :
+  assert property (disable iff (!rst_n) launch_valid == $past(grant));
+
+  // Every grant reaches its arrays exactly two cycles later, whatever the
+  // port, so the arrays see accesses in grant order
+  logic [BANKS-1:0][1:0] half_granted_q1;
+  logic [BANKS-1:0][1:0] half_granted_q2;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      half_granted_q1 <= '0;
+      half_granted_q2 <= '0;
+    end else begin
+      half_granted_q1 <= half_granted;
+      half_granted_q2 <= half_granted_q1;
+    end
+  end
+
+  a_access_in_grant_order :
+  assert property (disable iff (!rst_n) half_access == half_granted_q2);
+
+  // No access reaches an array that is asleep or still waking
   a_access_awake :
   assert property (disable iff (!rst_n) (half_access & ~half_awake) == '0);
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    for (genvar h = 0; h < 2; h++) begin : g_half
+      a_grant_finds_awake :
+      assert property (disable iff (!rst_n) half_granted[b][h] |-> ##2 half_awake[b][h]);
+    end
+  end
+
+  // Ordering: a write accepted on another port before a granted request, and
+  // sharing a half-bank with it, must have been granted already. Each port
+  // keeps a copy of its queue with the cycle each entry was accepted in.
+  function automatic logic [1:0][TargetW-1:0] decode(
+      input logic [SpadRowW-1:0] row, input logic pair, input logic [SpadRowW-1:0] row_b,
+      input logic half);
+    logic [1:0][TargetW-1:0] target;
+    for (int s = 0; s < 2; s++) begin
+      logic [SpadRowW-1:0] slot_row;
+      logic [ RowBits-1:0] addr;
+      logic [BankBits-1:0] bank;
+      logic                logical_half;
+      slot_row = (s == 1 && pair) ? row_b : row;
+      addr = slot_row[RowBits-1:0];
+      bank = (BANKS > 1) ? slot_row[RowBits+:BankBits] : '0;
+      logical_half = pair ? half : s[0];
+      target[s] = {bank, logical_half ^ (^addr)};
+    end
+    return target;
+  endfunction
+
+  logic [31:0] now;
+  logic [Ports-1:0][1:0] shadow_valid;
+  logic [Ports-1:0][1:0][31:0] shadow_stamp;
+  logic [Ports-1:0][1:0][1:0][TargetW-1:0] shadow_target;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      now          <= '0;
+      shadow_valid <= '0;
+    end else begin
+      now <= now + 1'b1;
+      for (int p = 0; p < Ports; p++) begin
+        logic [1:0] left;
+        left = shadow_valid[p];
+        if (grant[p]) begin
+          left = {1'b0, shadow_valid[p][1]};
+          shadow_stamp[p][0]  <= shadow_stamp[p][1];
+          shadow_target[p][0] <= shadow_target[p][1];
+        end
+        shadow_valid[p] <= left;
+        if (req_valid[p] && req_ready[p]) begin
+          shadow_valid[p][left[0]]  <= 1'b1;
+          shadow_stamp[p][left[0]]  <= now;
+          shadow_target[p][left[0]] <= decode(req_row[p], req_pair[p], req_row_b[p], req_half[p]);
+        end
+      end
+    end
+  end
+
+  logic [Ports-1:0] order_broken;
+
+  always_comb begin
+    for (int p = 0; p < Ports; p++) begin
+      order_broken[p] = 1'b0;
+      for (int w = ReadPorts; w < Ports; w++) begin
+        for (int e = 0; e < 2; e++) begin
+          logic shared;
+          shared = 1'b0;
+          for (int s = 0; s < 2; s++) begin
+            for (int t = 0; t < 2; t++) begin
+              if (shadow_target[w][e][s] == shadow_target[p][0][t]) begin
+                shared = 1'b1;
+              end
+            end
+          end
+          if (grant[p] && w != p && shadow_valid[w][e] && !(e == 0 && grant[w])
+              && shadow_stamp[w][e] < shadow_stamp[p][0] && shared) begin
+            order_broken[p] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_write_order :
+  assert property (disable iff (!rst_n) order_broken == '0);
+
+  for (genvar p = 0; p < Ports; p++) begin : g_shadow
+    a_head_decoded :
+    assert property (disable iff (!rst_n) head_valid[p] |->
+                     shadow_valid[p][0] && head_target[p] == shadow_target[p][0]);
+  end
 
   // Cover points of the test plan
   logic [Ports-1:0] wait_sleeping;
@@ -162,20 +283,21 @@ bind snk_spad snk_spad_chk #(
     .BANKS    (BANKS),
     .BANK_ROWS(BANK_ROWS)
 ) u_spad_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .req_valid  (req_valid),
-    .req_ready  (req_ready),
-    .req_row    (req_row),
-    .req_pair   (req_pair),
-    .req_row_b  (req_row_b),
-    .req_half   (req_half),
-    .req_data   (req_data),
-    .head_valid (head_valid),
-    .head_target(head_target),
-    .grant      (grant),
-    .bank_ready (bank_ready),
-    .half_access(half_access),
-    .half_awake (half_awake),
-    .rsp_valid  (rsp_valid)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .req_valid   (req_valid),
+    .req_ready   (req_ready),
+    .req_row     (req_row),
+    .req_pair    (req_pair),
+    .req_row_b   (req_row_b),
+    .req_half    (req_half),
+    .req_data    (req_data),
+    .head_valid  (head_valid),
+    .head_target (head_target),
+    .grant       (grant),
+    .launch_valid(launch_valid),
+    .bank_ready  (bank_ready),
+    .half_access (half_access),
+    .half_awake  (half_awake),
+    .rsp_valid   (rsp_valid)
 );

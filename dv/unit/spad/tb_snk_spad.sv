@@ -25,8 +25,11 @@ module tb_snk_spad;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  int unsigned cycle = 0;
 
   always #5 clk = !clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
 
   // Interfaces
   snk_spad_rd_if #(.LANES(LANES)) rd_if[4] ();
@@ -361,6 +364,56 @@ module tb_snk_spad;
     repeat (30) @(posedge clk);
     bank_sleep[3] <= 1'b0;
     wait_idle();
+
+    // A read accepted the cycle after a write to the same row on another port
+    // sees the write
+    for (int unsigned r = 0; r < 16; r++) begin
+      int unsigned row;
+      row = (r % BANKS) * BANK_ROWS + (r / BANKS) % BANK_ROWS;
+      queue[NttWr].push_back(whole(row, random_row_data()));
+      @(posedge clk);
+      queue[BconvRd].push_back(whole(row));
+      @(posedge clk);
+    end
+    wait_idle();
+
+    // Short sleep pulses on a bank under reads and writes. The bank's ready is
+    // a cycle late, so grants arrive as bank_sleep rises.
+    for (int unsigned width = 1; width <= 6; width++) begin
+      // Reads take the low rows and writes the high rows, because a write
+      // accepted after a read on another port may pass it
+      for (int unsigned r = 0; r < BANK_ROWS; r++) begin
+        queue[DmaRd].push_back(whole(5 * BANK_ROWS + r % (BANK_ROWS / 2)));
+        queue[LanesWr].push_back(
+            whole(5 * BANK_ROWS + BANK_ROWS / 2 + r % (BANK_ROWS / 2), random_row_data()));
+      end
+      repeat (width + 1) @(posedge clk);
+      bank_sleep[5] <= 1'b1;
+      repeat (width) @(posedge clk);
+      bank_sleep[5] <= 1'b0;
+      wait_idle();
+    end
+
+    // A read held by a sleeping bank returns WakeCycles + 7 cycles after the
+    // cycle in which the sleep is released
+    begin
+      int unsigned release_cycle;
+      int unsigned wake_latency;
+      bank_sleep[4] <= 1'b1;
+      repeat (8) @(posedge clk);
+      queue[LanesRd].push_back(whole(4 * BANK_ROWS + 1));
+      repeat (12) @(posedge clk);
+      bank_sleep[4] <= 1'b0;
+      release_cycle = cycle;
+      do @(posedge clk); while (t_rsp_valid[LanesRd] !== 1'b1 && cycle - release_cycle < 200);
+      wake_latency = cycle - release_cycle - 1;
+      if (wake_latency != WakeCycles + 7) begin
+        $error("read held by a sleeping bank returned %0d cycles after the release, not %0d",
+               wake_latency, WakeCycles + 7);
+        errors++;
+      end
+      wait_idle();
+    end
 
     // Random traffic on all ports; writes and reads use opposite halves of
     // each bank by the top in-bank row bit, swapped every phase
