@@ -4,8 +4,9 @@ Design review
 The architecture was reviewed before any RTL was written, by reviewers who
 worked concrete cases through it: operations meeting on the same state, full
 queues, errors and resets in mid-operation, and the budgets. A second reading
-of the plan later added DR-12 to DR-15, and DR-16 records a change made while
-the scoreboard was built. Each row below is a fault that was
+of the plan later added DR-12 to DR-15, DR-16 records a change made while
+the scoreboard was built, and DR-17 a change made after the full scratchpad
+was timed in parts. Each row below is a fault that was
 shown with a failing case, the fix now in the design, and what runs it today.
 Where the covering test does not exist yet, the row says so.
 
@@ -200,3 +201,26 @@ Where the covering test does not exist yet, the row says so.
      - Sequencer unit test against a program-order reference, and the
        scoreboard proof (unbounded at 2 regions, bounded to 9 cycles at 4
        regions).
+   * - DR-17
+     - The full scratchpad's grant path runs combinationally from a port
+       queue's head through the arbiter and about 900 ps of wire to a corner
+       half-bank's access register: about 2,236 ps against the 2,222 ps
+       period at WC, and about 3,143 ps when a corner bank's ready feeds the
+       same grant (``make synth-spad-join`` with the wire estimate of the
+       implementation document).
+     - high
+     - A launch register beside the arbiter holds each grant, and each bank
+       gives the arbiter a registered ready. The longest segment becomes
+       about 1,630 ps. Reads return five cycles after the grant instead of
+       four. The bank passes sleep to its arrays only after three cycles of
+       ``bank_sleep``, so a grant taken on the stale ready still finds them
+       awake. After a wake a held access is granted a cycle later than
+       before.
+     - Scratchpad unit tests (unit-spad rows, with short sleep pulses under
+       traffic, the wake latency of a held read and a read just after a
+       write on another port), whose checker asserts the five-cycle latency,
+       grant order at the arrays, awake arrays two cycles after every grant
+       and write ordering across ports. The top-level rows of the rotation
+       sum, the layer, key streaming, the NTT speed, sleep_write and reset
+       from random state. The segment budgets are estimates until
+       ``make synth-spad-join`` is run again.

@@ -285,7 +285,8 @@ The bank row's STA figures were written by its timing step, which then
 stopped with an error because its script was edited while it ran. The figures
 come before that point in the script, and the step has not been run again.
 
-Two kinds of path cross between the banks and the rest.
+Two kinds of path crossed between the banks and the rest in the RTL that
+these parts were built from.
 
 * The grant path starts at the head registers of a port queue
   (``entry_valid``, ``entry_wait`` and ``entry_target`` in ``snk_spad_port``),
@@ -365,13 +366,42 @@ estimate runs from ``g_bank[60].u_bank/ready`` to ``g_bank[0].u_bank/grant[5]``,
 the round trip of ready, and meets the clock by 10 ps with the black boxes'
 guessed times alone, which leave the arbiter 20% of the period and no wire.
 
-So the grant path cannot meet 450 MHz at the full size. From a port queue to
-the farthest half-bank it comes out 14 ps over the period with no margin for
-placement, and with a corner bank's ready in the same cycle it is about 920
-ps over. The bank's ready and the grant each need a register stage near the
-banks, or a cycle of their own. That is a change to the RTL and to the
-scratchpad's latency, which the documents state as four cycles from grant to
-data, and it is left to the designers.
+So the grant path, combinational from the port queue to the access register,
+could not meet 450 MHz at the full size. From a port queue to the farthest
+half-bank it came out 14 ps over the period with no margin for placement, and
+with a corner bank's ready in the same cycle it was about 920 ps over.
+
+The RTL now registers both ends near the arbiter and the banks. A launch
+register beside the arbiter holds each grant with its targets, addresses and
+write data, and each bank gives the arbiter a registered ready. The grant
+path is then split into three segments, each from a flop to a flop. The
+figures below are the segments of the table above, added up again. They are
+estimates from the earlier speed builds, and stand until
+``make synth-spad-join`` is run again on the current RTL.
+
+.. list-table:: Grant path in segments at WC (ps)
+   :header-rows: 1
+
+   * - Segment
+     - Made of
+     - Total
+   * - Port queue to launch register
+     - 90 clock to output, 40 head valid, 576 arbiter, 61 setup
+     - 767
+   * - Launch register to a corner half-bank's access register
+     - 90 clock to output, 900 wire, 569 slot select, 61 setup
+     - 1,620
+   * - A corner bank's ready to the launch register
+     - 90 clock to output, 900 wire, 576 arbiter, 61 setup
+     - 1,627
+
+The longest leaves about 600 ps of the 2,222 ps period for placement and for
+the branches of the broadcast. The write data leaves the launch register
+through the write crossbar, an OR of at most four writers per half-bank,
+before the same 900 ps of wire, so it is shorter than the slot select path.
+The bank's sleep input still comes from the power controller in the same
+cycle, but it now ends at the bank's ready and sleep registers, as the old
+``sleep_q`` did.
 
 The return path has a register at both ends. It takes the clock-to-output
 time, the same 900 ps of wire and the return multiplexer, which has 7 levels

@@ -902,9 +902,13 @@ A scratchpad bank sleeps while it holds no live data and no access to it is
 waiting. The sleep request is asserted in the third consecutive cycle with
 neither, and released in the cycle in which either returns, so a bank that is
 needed again soon does not go to sleep for one idle cycle. An access to a
-sleeping bank is held, the bank wakes, and the access completes
-``snk_pkg::WakeCycles`` (16) cycles after the release. A memory write that
-meets a sleeping bank is delayed and never lost. None of this is visible at
+sleeping bank is held and the bank wakes. Counted from the cycle in which the
+sleep request is released, a held write reaches its array
+``snk_pkg::WakeCycles`` + 4 (20) cycles later, and a held read returns its
+data ``snk_pkg::WakeCycles`` + 7 (23) cycles later. A sleep request of one or
+two cycles does not put the bank to sleep, and only holds its accesses for
+as long as it lasts. A memory write that meets a sleeping bank is delayed and
+never lost. None of this is visible at
 the ports except as latency and in the performance counters.
 
 Meeting cases

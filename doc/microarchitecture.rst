@@ -46,7 +46,7 @@ Units
    * - Scratchpad
      - snk_spad
      - BANKS banks of BANK_ROWS rows, each bank two single-port half-banks,
-       crossbar with two register stages each way, retention sleep
+       crossbar with three register stages in and two back, retention sleep
    * - NTT unit
      - snk_ntt
      - LANES/2 butterflies, forward and inverse negacyclic transforms, twiddles
@@ -164,9 +164,36 @@ paired access reads both in one cycle. Strides inside a row read one whole
 row. For the automorphism every destination row takes all of its elements from
 one source row when N is at least LANES^2, so it also moves one row a cycle.
 
-Requests reach the banks through a crossbar with two register stages each
-way, and each half-bank grants one requester a cycle. Read data returns four
-cycles after the grant, in request order per port. Because a unit retires
+Each half-bank grants one requester a cycle. A request passes three register
+stages on its way in: the port queue, whose head the arbiter reads, the
+launch register beside the arbiter, which holds the grant, both half-bank
+targets, both row addresses and (on a write port) the row's data, and the
+access register of each half-bank. The launch register is there because the
+banks of the full build lie up to about 2.2 mm from the arbiter, so the
+broadcast to them must start at a flop. Read data comes back through the
+half-bank's read-data register and the port's response register. A read
+therefore returns five cycles after its grant, in request order per port.
+
+.. list-table:: Read through the crossbar
+   :header-rows: 1
+
+   * - Cycle after the grant
+     - Stage
+   * - 0
+     - Arbiter grants, the port queue pops
+   * - 1
+     - Launch register, slot select in the bank
+   * - 2
+     - Access register, array access
+   * - 3
+     - Array output, read-data register loads
+   * - 4
+     - Return multiplexer, response register loads
+   * - 5
+     - ``rsp_valid`` at the port
+
+Every grant reaches its arrays exactly two cycles later, whatever its port,
+so the arrays see the accesses in grant order. Because a unit retires
 when its last row is accepted, not when it reaches the array, a request waits
 for every write already queued on another port that shares a half-bank with
 it. A write accepted before a request on another port is therefore performed
@@ -176,6 +203,22 @@ happen between a producer and its consumer.
 
 A bank in retention sleep keeps its contents. An access to it is held, the
 bank is woken, and the access completes after the wake latency.
+
+The arbiter takes each bank's ready from a register in the bank, so the wire
+back from a corner bank also starts at a flop. That ready is a cycle old, and
+a grant taken on it reaches the arrays two cycles later, so the bank holds
+back the sleep that it passes to its arrays. The arrays go to sleep only
+after ``bank_sleep`` has been high for three cycles, and they start to wake a
+cycle after it falls. Ready drops in the cycle after ``bank_sleep`` rises.
+For example, with ``bank_sleep`` rising in cycle t, a grant in cycle t still
+sees ready high and reaches the arrays in cycle t+2, while the arrays sleep
+from cycle t+3 at the earliest. A pulse of one or two cycles therefore never
+puts the arrays to sleep. It only holds off grants for as long as it lasts.
+
+When ``bank_sleep`` falls in cycle w, the arrays are awake from cycle
+w+1+WakeCycles, ready is high a cycle later, and a held access is granted in
+cycle w+2+WakeCycles. The interface document (section "Clock gating and
+bank sleep") gives the latency that results.
 
 Scratchpad plan and spilling
 ----------------------------
@@ -261,4 +304,4 @@ Budgets
      - 64 lanes, 32 butterflies, 32 twiddle, 64 base converter
    * - 450 MHz at the slow corner
      - 36-bit multiplies in two stages, Barrett in 7 to 8 stages, crossbar in
-       two stages each way
+       three stages in and two back
