@@ -28,7 +28,7 @@ Targets
      - Met. The NTT unit test (``make test``, row unit-ntt-2p16) gives 16,696
        cycles forward and 16,713 inverse at 64 lanes, issue to retire. At the
        top level (row top-ntt_speed) the worst of 12 transforms in a 2^16
-       rotation sum takes 16,719 cycles.
+       rotation sum takes 16,724 cycles.
    * - Key streaming, read data valid
      - at least 90%
      - Met, with little margin: 90.2% in ``make test``, row top-keystream.
@@ -38,24 +38,28 @@ Targets
      - Met in ``make test``, row top-keystream: NTT enable off 71.2%, base
        converter off 94.7%, and no bank awake without live data beyond its
        wake window (the engine's own counter, which includes the wake
-       window, gives 298 bank-cycles out of 41.8 million awake).
+       window, gives 496 bank-cycles out of 41.9 million awake, because
+       the arrays now sleep three cycles after the request).
    * - Accuracy
      - 2^-20 mean, 2^-16 maximum
      - Met by ``make accuracy`` at commit 37c9a36: 2^-24.17 mean and
        2^-21.72 maximum against NumPy, in a run of 44,980,123 cycles with
        read data on 48.5% of them, which took 68 minutes in the simulator.
-       Since that commit only the bound checkers have changed.
+       Since that commit the bound checkers have changed, and the
+       scratchpad's reads take a cycle longer. The accuracy layer has not
+       been run again since.
    * - Core clock, 450 MHz on ASAP7
      - no negative slack
      - Met by the synthesis tool's post-layout estimate for every unit of the
        full build that synthesizes (``make synth``, figures and commits in
        the implementation document). The full build is not laid out. The
-       full scratchpad is synthesized in parts, and its grant path does not
-       fit the period once the parts are joined on a full-size floorplan:
-       about 2,236 ps from a port queue to a corner half-bank, and about
-       3,143 ps when a corner bank's ready feeds the same grant
-       (``make synth-spad-join`` with the wire estimate in the implementation
-       document). ``make synth`` has not completed on the current RTL. The
+       full scratchpad is synthesized in parts. Joined on a full-size
+       floorplan, its grant path did not fit the period (about 2,236 ps, and
+       3,143 ps with a corner bank's ready), so the grant and the bank's
+       ready are now registered near the arbiter. The longest segment is
+       estimated at about 1,630 ps from the earlier speed builds, and
+       ``make synth-spad-join`` has not been run on that RTL. ``make synth``
+       has not completed on the current RTL. The
        timing step of the ports, arbiter and return path (snk_spad_xbar) was
        not run, and the bank's timing step stopped after its figures.
    * - Layout of the reduced build
@@ -84,11 +88,10 @@ Not built yet
   run to its end. It was stopped after 41 minutes on the loaded build machine,
   with the first of its three jobs complete and equal to the model, so
   ``make gate`` runs the register test alone.
-* The register stage that the full scratchpad's grant path needs on a
-  full-size floorplan (see Targets) is not built.
 * Release 1.0 is not stated: the layout rows are not all on the current
   RTL, ``make synth`` has not completed end to end, the sequencer's routed
-  netlist is unproved and the scratchpad's grant path misses.
+  netlist is unproved and the scratchpad's grant path is not yet timed
+  after its register stage.
 
 Weaknesses
 ----------
