@@ -31,11 +31,11 @@ module snk_spad_bank
     output logic [1:0][HalfW-1:0] read_data
 );
 
-  // Ready is a register, so the arbiter sees it a cycle late, and an access
-  // granted on it reaches the arrays two cycles after that. We therefore pass
-  // sleep to the arrays only once bank_sleep has been high for three cycles,
-  // and drop ready at once when bank_sleep rises. A grant taken on a ready of
-  // 1 then always finds the arrays awake.
+  // The arbiter sees ready a cycle late, and a grant reaches the arrays two
+  // cycles after that, so the arrays sleep only once bank_sleep has been high
+  // for three cycles. A grant taken on ready still finds them awake. Their
+  // sleep also falls a cycle after bank_sleep, which keeps the wire from the
+  // power controller off the awake outputs.
   localparam int unsigned SleepHold = 3;
 
   logic [SleepHold-1:0] sleep_history;
