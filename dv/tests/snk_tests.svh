@@ -16,6 +16,8 @@
 `include "test_random.svh"
 `include "test_layer_errors.svh"
 `include "test_rotsum_errors.svh"
+`include "test_queue.svh"
+`include "test_job_errors.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -42,6 +44,9 @@
       "random": test_random();
       "layer_errors": test_layer_errors();
       "rotsum_errors": test_rotsum_errors();
+      "queue_full": test_queue_full();
+      "axi_rd_cancel": test_axi_rd_cancel();
+      "axi_wr_job": test_axi_wr_job();
       default: fail("tb", $sformatf("no test named %s", name));
     endcase
   endtask
