@@ -30,13 +30,17 @@
     return snk_tb_mem_byte(RecordBase + 64 * (slot % ring_size) + constant("REC_VALID")) != 0;
   endfunction
 
-  // Waits for the error interrupt, counting the records that are in memory by then
+  // Waits for the error interrupt, counting the records that are in memory by then. The failing
+  // job has drained when its own record appears.
   task automatic wait_error_posted(input int unsigned first_slot, input int unsigned records,
                                    input longint unsigned limit, output int unsigned written);
     longint unsigned waited = 0;
     written = 0;
     forever begin
-      while (written < records && record_in_memory(first_slot + written)) written++;
+      while (written < records && record_in_memory(first_slot + written)) begin
+        if (written == 0) expect_quiet("tb");
+        written++;
+      end
       if (irq === 1'b1) break;
       @(posedge clk_free);
       waited++;
