@@ -182,15 +182,12 @@ Weaknesses
   interface document does not say which weight-header fields are checked.
 * The completion record's field offsets are named in the command unit and
   again in its checker, not once in the package as the descriptor's are.
-* No row of the test lists sets ``SNK_RAM_STRICT_READ``, so flop arrays other
-  than the key directory still return their last word after its valid cycle.
-  The expander's unit test and the reduced build's rotsum and conv tests
-  passed with it set.
-* Some cover points are reached only in a unit testbench. A full job queue
-  of 16, a DR-15 cancellation behind a read error and an AXI_WR record are
-  seen in the command unit's testbench, whose sequencer is a stand-in, and
-  only the scratchpad's testbench meets a sleeping bank on a port other
-  than the mover's write port. No top-level test reaches them.
+* Only the rows top-red-rotsum-strict, top-red-conv-strict and
+  top-conv-strict set ``SNK_RAM_STRICT_READ``, all three in the simulator. In
+  every other row, and in the coverage run, the flop arrays other than the key
+  directory still return their last word after its valid cycle.
+* Only the scratchpad's testbench meets a sleeping bank on a port other than
+  the mover's write port. No top-level test reaches that case.
 * 22 lines and 22 branches are hit by no test, all listed in
   ``build/coverage/uncovered.txt`` after ``make coverage``. Most are in the
   sequencer: the expander's stop checks in the states between a layer's
