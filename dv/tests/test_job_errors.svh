@@ -270,19 +270,33 @@
   endfunction
 
   // Jobs run with the header watch on the first. With an error expected, it returns once the
-  // error is posted, with the records written by then in posted_records.
+  // error is posted, with the records written by then in posted_records. With abort_on_header
+  // set, CTRL.ABORT is written as soon as the first header is offered, and abort_landed tells
+  // whether that write completed before the record was offered.
   int unsigned posted_records;
+  bit abort_landed;
 
-  task automatic run_watched(input job_t jobs[$], input bit error_expected);
+  task automatic run_watched(input job_t jobs[$], input bit error_expected, input bit abort_on_header);
+    longint unsigned waited = 0;
     foreach (jobs[i]) begin
       poison_outputs(jobs[i]);
       post_job(jobs[i]);
     end
     header_watch = 1;
+    abort_landed = 0;
     fork
       watch_headers(jobs[0]);
       begin
         doorbell();
+        if (abort_on_header) begin
+          while (header_next == 0) begin
+            @(posedge clk_free);
+            waited++;
+            if (waited % 1024 == 0) check_progress("tb");
+          end
+          host.write_reg("CTRL", constant_field("CTRL.ENABLE") | constant_field("CTRL.ABORT"));
+          abort_landed = record_kind_seen == 0;
+        end
         if (error_expected) begin
           wait_error_posted(jobs[0].ring_index, jobs.size(), 2_000_000, posted_records);
         end else begin
@@ -336,7 +350,7 @@
     note("test_axi_wr_job", $sformatf(
          "%s on the data write of %h (output %0d)", fault_name(decode_error), bad_addr, out));
     mem.add_error_range(bad_addr, 64, decode_error, 0, 1);
-    run_watched(jobs, 1);
+    run_watched(jobs, 1, 0);
     check_failed_batch("test_axi_wr_job", jobs, constant("ERR_AXI_WR"), posted_records);
     if (header_next != 0)
       fail("test_axi_wr_job", $sformatf("%0d headers offered by a failed job", header_next));
@@ -351,7 +365,7 @@
     decode_error = random.chance(50);
     note("test_axi_wr_job", $sformatf("%s on the header write of output 1", fault_name(decode_error)));
     mem.add_error_range(output_addr(job, 1), 64, decode_error, 0, 1);
-    run_watched(jobs, 1);
+    run_watched(jobs, 1, 0);
     check_failed_batch("test_axi_wr_job", jobs, constant("ERR_AXI_WR"), posted_records);
     if (header_failed != 1)
       fail("test_axi_wr_job", $sformatf("failed header seen as %0d, expected 1", header_failed));
@@ -364,10 +378,35 @@
     mem.clear_error_ranges();
     clear_error();
 
+    // An abort while the headers are written leaves the job's own result alone. The slow write
+    // responses hold the headers open for hundreds of cycles, long enough for the register write.
+    mem.set_latency(random.range(20, 80), 600);
+    run_watched(jobs, 1, 1);
+    if (!abort_landed)
+      fail("test_axi_wr_job", "the record was offered before the abort landed, so the case was not reached");
+    if (posted_records != jobs.size())
+      fail("test_axi_wr_job", $sformatf("ABORT posted with %0d of %0d records written", posted_records,
+                                        jobs.size()));
+    finish_job(job, 10, record);
+    for (int i = 1; i < jobs.size(); i++) begin
+      wait_record(record, 10);
+      if (record.tag != jobs[i].tag || record.status != constant("ERR_CANCELLED"))
+        fail("test_axi_wr_job", $sformatf("queued job %0d: %s, expected tag %h cancelled", i,
+                                          record_text(record), jobs[i].tag));
+    end
+    if (header_next != 3 || header_failed >= 0)
+      fail("test_axi_wr_job", $sformatf("aborted headers: %0d offered, failed header %0d", header_next,
+                                        header_failed));
+    expect_halted(constant("ERR_ABORT"));
+    host.expect_reg("CPL_INDEX", 32'hffff_ffff, ring_tail);
+    service_irq(host.field_value("IRQ.DONE", 1) | host.field_value("IRQ.ERROR", 1));
+    clear_error();
+    mem.set_latency(random.range(20, 80), random.range(20, 80));
+
     // The same job with no fault: every header after the data, in order, then the record
     host.write_reg("IRQ_ENABLE", host.field_value("IRQ.DONE", 1));
     single.push_back(job);
-    run_watched(single, 0);
+    run_watched(single, 0, 0);
     finish_job(job, 10, record);
     if (header_next != 3 || header_failed >= 0 || record_kind_seen != 1)
       fail("test_axi_wr_job", $sformatf("clean job: %0d headers, failed header %0d, %0d records", header_next,
