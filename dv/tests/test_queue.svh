@@ -66,8 +66,7 @@
     host.read_reg("RING_HEAD", head);
     host.read_reg("CPL_INDEX", index);
     if (index != 0)
-      fail("test_queue_full", $sformatf("first job completed before the queue filled (CPL_INDEX %0d)", index
-           ));
+      fail("test_queue_full", $sformatf("CPL_INDEX %0d before the queue filled", index));
     if (head != depth + 1)
       fail("test_queue_full", $sformatf("RING_HEAD %0d with the queue full, expected %0d", head, depth + 1));
 
