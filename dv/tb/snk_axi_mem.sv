@@ -82,6 +82,12 @@ module snk_axi_mem
     longint unsigned high;
   } window_t;
 
+  typedef struct {
+    longint unsigned low;
+    longint unsigned high;
+    int unsigned     cycles;
+  } slow_range_t;
+
   // Knobs, set by the tests
   int unsigned read_latency = 20;
   int unsigned write_latency = 10;
@@ -96,6 +102,7 @@ module snk_axi_mem
   bit check_ready = 1'b1;
   error_range_t error_ranges[$];
   window_t write_windows[$];
+  slow_range_t slow_ranges[$];
 
   // Statistics
   longint unsigned cycle = 0;
@@ -174,6 +181,28 @@ module snk_axi_mem
 
   function automatic void clear_error_ranges();
     error_ranges.delete();
+  endfunction
+
+  // Reads that touch a slow range come back late. Read data stays in order, so every burst
+  // behind such a read waits as well.
+  function automatic void add_slow_range(input longint unsigned low, input longint unsigned bytes,
+                                         input int unsigned cycles);
+    slow_range_t range;
+    range.low = low;
+    range.high = low + bytes - 1;
+    range.cycles = cycles;
+    slow_ranges.push_back(range);
+  endfunction
+
+  function automatic void clear_slow_ranges();
+    slow_ranges.delete();
+  endfunction
+
+  function automatic int unsigned slow_cycles(input longint unsigned addr, input int unsigned beats);
+    longint unsigned last = addr + beats * BeatBytes - 1;
+    foreach (slow_ranges[i])
+      if (addr <= slow_ranges[i].high && last >= slow_ranges[i].low) return slow_ranges[i].cycles;
+    return 0;
   endfunction
 
   // An empty list allows every write
@@ -340,7 +369,7 @@ module snk_axi_mem
         burst.addr = araddr;
         burst.beats = arlen + 1;
         burst.resp = range_resp(araddr, arlen + 1, 1'b1);
-        burst.due = cycle + read_latency + extra_latency(read_jitter);
+        burst.due = cycle + read_latency + extra_latency(read_jitter) + slow_cycles(araddr, arlen + 1);
         burst.before_reset = manager_in_reset;
         read_queue.push_back(burst);
         read_bursts++;
