@@ -30,15 +30,41 @@
     return snk_tb_mem_byte(RecordBase + 64 * (slot % ring_size) + constant("REC_VALID")) != 0;
   endfunction
 
+  // Ring fetches owed their data, counted on the port while ring_watch is set
+  bit ring_watch = 0;
+  int unsigned ring_reads_owed = 0;
+
+  task automatic watch_ring_reads();
+    bit ring_burst[$];
+    ring_reads_owed = 0;
+    while (ring_watch) begin
+      @(posedge clk);
+      if (m_axi_arvalid === 1'b1 && m_axi_arready === 1'b1) begin
+        ring_burst.push_back(m_axi_araddr >= RingBase && m_axi_araddr < RingBase + 64 * ring_size);
+        if (ring_burst[$]) ring_reads_owed++;
+      end
+      if (m_axi_rvalid === 1'b1 && m_axi_rready === 1'b1 && m_axi_rlast === 1'b1 && ring_burst.size() != 0) begin
+        if (ring_burst.pop_front()) ring_reads_owed--;
+      end
+    end
+  endtask
+
   // Waits for the error interrupt, counting the records that are in memory by then. The failing
-  // job has drained when its own record appears.
+  // job has drained when its own record appears, though a ring fetch may still be owed.
+  int unsigned fetch_owed_at_record;
+
   task automatic wait_error_posted(input int unsigned first_slot, input int unsigned records,
                                    input longint unsigned limit, output int unsigned written);
     longint unsigned waited = 0;
     written = 0;
     forever begin
       while (written < records && record_in_memory(first_slot + written)) begin
-        if (written == 0) expect_quiet("tb");
+        if (written == 0) begin
+          fetch_owed_at_record = ring_reads_owed;
+          if (mem.reads_outstanding > ring_reads_owed || mem.writes_outstanding > 1)
+            fail("tb", $sformatf("%0d reads (%0d ring fetches) and %0d writes owed at the record",
+                                 mem.reads_outstanding, ring_reads_owed, mem.writes_outstanding));
+        end
         written++;
       end
       if (irq === 1'b1) break;
@@ -179,6 +205,104 @@
     // Nothing is left hanging: a queued job runs cleanly
     host.write_reg("IRQ_ENABLE", host.field_value("IRQ.DONE", 1));
     rerun_job(jobs[1]);
+
+    // A read error with a ring fetch in flight. The fetch data is dropped, RING_HEAD stays at its
+    // first entry, and those jobs run after the clear.
+    fetch_behind_error(seed_value * 41 + 20);
+    foreach (jobs[i]) snk_model_free(jobs[i].handle);
+  endtask
+
+  task automatic fetch_behind_error(input int unsigned seed_base);
+    job_t jobs[3];
+    record_t record;
+    int handle;
+    int unsigned slots = (1 << 12) / 2;
+    int unsigned read_latency = mem.read_latency;
+    int unsigned write_latency = mem.write_latency;
+    int unsigned written;
+    int unsigned head;
+    longint unsigned bad_addr;
+    longint unsigned waited = 0;
+    bit seen = 0;
+    snk_desc desc = new();
+
+    // Three jobs, the first one keyed and failing, placed apart from the first part's
+    for (int i = 0; i < 3; i++) begin
+      handle = new_case(seed_base + i);
+      if (i == 0) begin
+        setup_rotsum(handle, 3, 2, 2, 2, 1);
+        case_set(handle, "rot0", random.range(1, slots - 1));
+        case_set(handle, "rot1", random.range(1, slots - 1));
+      end else begin
+        setup_rotsum(handle, 2, 2, 1, 1, 1);
+        case_set(handle, "rot0", 0);
+      end
+      case_set(handle, "tag", 32'hd151_0000 + i);
+      if (!load_case(handle, CaseBase + (8 + i) * CaseSpacing, jobs[i])) return;
+      poison_outputs(jobs[i]);
+    end
+    desc.load(jobs[0].desc);
+    bad_addr = snk_model_addr(jobs[0].handle, "weight") + desc.get("DESC_ROTSUM_W_STRIDE", 4) + 64 +
+        64 * random.range(0, LimbBytes / 64 - 1);
+    mem.set_latency(300, write_latency);
+    mem.set_stalls(0, 0, 0, 0, 0);
+    host.write_reg("IRQ_ENABLE", host.field_value("IRQ.ERROR", 1));
+    post_job(jobs[0]);
+    mem.add_slow_range(RingBase + 64 * ring_tail, 128, 5000);
+    ring_watch = 1;
+    fork
+      watch_ring_reads();
+      begin
+        doorbell();
+        wait_status("STATUS.RUNNING", 1, 20_000);
+        mem.add_error_range(bad_addr, 64, random.chance(50), 1, 0);
+
+        // The other two are rung in once the faulty beat has returned, so the failing job asks
+        // for nothing behind their fetch, and that fetch takes 5,000 cycles more than the rest
+        while (!seen) begin
+          @(posedge clk);
+          seen = m_axi_rvalid === 1'b1 && m_axi_rready === 1'b1 && m_axi_rresp[1] === 1'b1;
+          waited++;
+          if (waited % 1024 == 0) check_progress("tb");
+        end
+        post_job(jobs[1]);
+        post_job(jobs[2]);
+        doorbell();
+        wait_error_posted(jobs[0].ring_index, 1, 2_000_000, written);
+        ring_watch = 0;
+      end
+    join
+    mem.set_latency(read_latency, write_latency);
+    mem.clear_slow_ranges();
+
+    if (written != 1) fail("test_axi_rd_cancel", "error posted before the failing job's record was written");
+    if (fetch_owed_at_record == 0)
+      fail("test_axi_rd_cancel",
+           "no ring fetch was owed at the failing job's record, so the case was not reached");
+    else note("test_axi_rd_cancel", "a ring fetch was owed at the failing job's record");
+    wait_record(record, 10);
+    if (record.tag != jobs[0].tag || record.status != constant("ERR_AXI_RD"))
+      fail("test_axi_rd_cancel", $sformatf("failing job's record: %s", record_text(record)));
+    expect_halted(constant("ERR_AXI_RD"));
+    host.read_reg("RING_HEAD", head);
+    if (head != jobs[1].ring_index)
+      fail("test_axi_rd_cancel", $sformatf(
+           "RING_HEAD %0d after a dropped fetch, expected %0d", head, jobs[1].ring_index));
+    host.expect_reg("CPL_INDEX", 32'hffff_ffff, jobs[1].ring_index);
+    wait_memory_idle(20_000);
+    for (int i = 1; i < 3; i++)
+      if (record_in_memory(jobs[i].ring_index))
+        fail("test_axi_rd_cancel", $sformatf("job %0d has a record but was never fetched", i));
+    service_irq(host.field_value("IRQ.DONE", 1) | host.field_value("IRQ.ERROR", 1));
+
+    // The entries left in the ring are fetched after the clear
+    mem.clear_error_ranges();
+    host.write_reg("IRQ_ENABLE", host.field_value("IRQ.DONE", 1));
+    clear_error();
+    finish_job(jobs[1], 1_500_000, record);
+    finish_job(jobs[2], 1_500_000, record);
+    wait_irq(200);
+    service_irq(host.field_value("IRQ.DONE", 1));
     foreach (jobs[i]) snk_model_free(jobs[i].handle);
   endtask
 
@@ -385,18 +509,18 @@
     if (!abort_landed)
       fail("test_axi_wr_job", "the record was offered before the abort landed, so the case was not reached");
     if (posted_records != jobs.size())
-      fail("test_axi_wr_job", $sformatf("ABORT posted with %0d of %0d records written", posted_records,
-                                        jobs.size()));
+      fail("test_axi_wr_job", $sformatf(
+           "ABORT posted with %0d of %0d records written", posted_records, jobs.size()));
     finish_job(job, 10, record);
     for (int i = 1; i < jobs.size(); i++) begin
       wait_record(record, 10);
       if (record.tag != jobs[i].tag || record.status != constant("ERR_CANCELLED"))
-        fail("test_axi_wr_job", $sformatf("queued job %0d: %s, expected tag %h cancelled", i,
-                                          record_text(record), jobs[i].tag));
+        fail("test_axi_wr_job", $sformatf(
+             "queued job %0d: %s, expected tag %h cancelled", i, record_text(record), jobs[i].tag));
     end
     if (header_next != 3 || header_failed >= 0)
-      fail("test_axi_wr_job", $sformatf("aborted headers: %0d offered, failed header %0d", header_next,
-                                        header_failed));
+      fail("test_axi_wr_job", $sformatf(
+           "aborted headers: %0d offered, failed header %0d", header_next, header_failed));
     expect_halted(constant("ERR_ABORT"));
     host.expect_reg("CPL_INDEX", 32'hffff_ffff, ring_tail);
     service_irq(host.field_value("IRQ.DONE", 1) | host.field_value("IRQ.ERROR", 1));
