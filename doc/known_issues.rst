@@ -188,6 +188,9 @@ Weaknesses
   directory still return their last word after its valid cycle.
 * Only the scratchpad's testbench meets a sleeping bank on a port other than
   the mover's write port. No top-level test reaches that case.
+* The top-level bus-error rows (axi_rd_cancel, axi_wr_job) and the full-queue
+  row run on the reduced build only. Their header-write checks cover a
+  ROTSUM job, and no test fails the header write of a CONV job.
 * 22 lines and 22 branches are hit by no test, all listed in
   ``build/coverage/uncovered.txt`` after ``make coverage``. Most are in the
   sequencer: the expander's stop checks in the states between a layer's
