@@ -43,8 +43,8 @@
         ring_burst.push_back(m_axi_araddr >= RingBase && m_axi_araddr < RingBase + 64 * ring_size);
         if (ring_burst[$]) ring_reads_owed++;
       end
-      if (m_axi_rvalid === 1'b1 && m_axi_rready === 1'b1 && m_axi_rlast === 1'b1 && ring_burst.size() != 0) begin
-        if (ring_burst.pop_front()) ring_reads_owed--;
+      if (m_axi_rvalid === 1'b1 && m_axi_rready === 1'b1 && m_axi_rlast === 1'b1) begin
+        if (ring_burst.size() != 0 && ring_burst.pop_front()) ring_reads_owed--;
       end
     end
   endtask
