@@ -62,6 +62,9 @@ typedef struct {
   snk_pt_t *masks;
 
   int status;
+  int run_status;
+  int capacity;
+  int failed_entry;
   int nout;
   snk_ct_t *expect;
   uint8_t **expect_bytes;
@@ -707,6 +710,9 @@ int snk_model_build(int h) {
     free(w);
   }
   int have_output = c->status == SNK_OK;
+  c->run_status = c->status;
+  c->capacity = capacity;
+  c->failed_entry = failed_entry;
 
   /* LEVEL, then KEYDIR and CAPACITY in the order of the calls that find them */
   if (c->status == SNK_OK) {
@@ -813,6 +819,19 @@ void snk_model_image_beat(int h, long long offset, uint32_t *beat) {
 int snk_model_expect_status(int h) {
   snk_case_t *c = get(h);
   return c && c->built ? c->status : -1;
+}
+
+int snk_model_keydir_entries(int h) {
+  snk_case_t *c = get(h);
+  return c && c->built ? c->ndir : -1;
+}
+
+int snk_model_expect_keydir(int h, int entry) {
+  snk_case_t *c = get(h);
+  if (!c || !c->built || entry < 0 || entry >= c->ndir) return -1;
+  if (c->run_status != SNK_OK) return c->run_status;
+  if (c->capacity != SNK_OK && entry >= c->failed_entry) return SNK_ERR_CAPACITY;
+  return SNK_ERR_KEYDIR;
 }
 
 int snk_model_expect_level(int h) {

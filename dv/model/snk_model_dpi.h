@@ -23,6 +23,8 @@ extern "C" {
  *   import "DPI-C" function longint  snk_model_addr(input int h, input string name);
  *   import "DPI-C" function void     snk_model_image_beat(input int h, input longint offset, output bit [511:0] beat);
  *   import "DPI-C" function int      snk_model_expect_status(input int h);
+ *   import "DPI-C" function int      snk_model_keydir_entries(input int h);
+ *   import "DPI-C" function int      snk_model_expect_keydir(input int h, input int entry);
  *   import "DPI-C" function int      snk_model_expect_level(input int h);
  *   import "DPI-C" function longint  snk_model_expect_scale(input int h);
  *   import "DPI-C" function int      snk_model_outputs(input int h);
@@ -103,6 +105,17 @@ void snk_model_image_beat(int h, long long offset, uint32_t *beat);
  * A case chained to one that fails is never started, and its code here is not used.
  */
 int snk_model_expect_status(int h);
+
+/* Entries of the case's key directory. */
+int snk_model_keydir_entries(int h);
+
+/*
+ * Completion code the engine must report when directory entry "entry" no longer matches
+ * (its Galois element, or that of the key object it names, when this is the first entry to
+ * name that key). A DESC or LEVEL of the case comes first, and so does a CAPACITY of an
+ * earlier call; otherwise KEYDIR. Returns -1 for an entry outside the directory.
+ */
+int snk_model_expect_keydir(int h, int entry);
 
 /* Level and log2 scale (Q16.32) of the output, as in the completion record. */
 int snk_model_expect_level(int h);

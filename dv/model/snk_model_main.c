@@ -655,6 +655,50 @@ static void check_chain(void) {
   snk_model_free(first);
 }
 
+/* A key directory or key header fault against the other codes of the case */
+static int keydir_code(const char *const *names, const long long *values, int count, int entry,
+                       int *entries) {
+  int h = snk_model_new(60);
+  for (int i = 0; i < count; i++) snk_model_set(h, names[i], values[i]);
+  int code = snk_model_build(h) == 0 ? snk_model_expect_keydir(h, entry) : -2;
+  *entries = snk_model_keydir_entries(h);
+  snk_model_free(h);
+  return code;
+}
+
+static void check_keydir_order(void) {
+  int entries;
+  {
+    const char *names[] = {"op", "log_n", "top", "special", "dnum", "rotations", "outputs"};
+    long long values[] = {2, 12, 3, 2, 2, 3, 1};
+    check(keydir_code(names, values, 7, 2, &entries) == SNK_ERR_KEYDIR && entries == 3,
+          "keydir fault: a rotation sum that runs ends with KEYDIR");
+    check(keydir_code(names, values, 7, 3, &entries) == -1,
+          "keydir fault: an entry past the directory is refused");
+  }
+  {
+    /* The call's own key checks come before its CAPACITY */
+    const char *names[] = {"op",    "log_n", "top",       "special",   "dnum",    "rotations",
+                           "outputs", "lanes", "banks", "bank_rows", "max_log_n", "ws_size"};
+    long long values[] = {2, 12, 4, 3, 2, 4, 2, 8, 8, 4096, 12, -3};
+    check(keydir_code(names, values, 12, 3, &entries) == SNK_ERR_KEYDIR,
+          "keydir fault: KEYDIR before the same call's CAPACITY");
+  }
+  {
+    /* A layer without its own workspace ends before its first call */
+    const char *names[] = {"op", "log_n", "top", "special", "dnum", "ws_size"};
+    long long values[] = {1, 12, 5, 3, 3, 0};
+    check(keydir_code(names, values, 6, 0, &entries) == SNK_ERR_CAPACITY && entries > 0,
+          "keydir fault: CAPACITY of the layer's workspace comes first");
+  }
+  {
+    const char *names[] = {"op", "log_n", "top", "special", "dnum", "level"};
+    long long values[] = {1, 12, 5, 3, 3, 1};
+    check(keydir_code(names, values, 6, 0, &entries) == SNK_ERR_LEVEL,
+          "keydir fault: LEVEL of the layer comes first");
+  }
+}
+
 /* The accuracy layer; the decoded output goes to a file for the NumPy check */
 static int accuracy(const char *path) {
   int h = snk_model_new(2026);
@@ -762,6 +806,7 @@ int main(int argc, char **argv) {
   check_convs();
   check_capacity();
   check_chain();
+  check_keydir_order();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
