@@ -10,8 +10,14 @@ failing the run.
 Failing tests
 -------------
 
-No row of ``dv/tests.txt`` fails today, and ``dv/known_failures.txt`` is
-empty.
+* top-random-fault-s111 hangs. The first job (CONV 4x4x4 to 4x4x4, kernel
+  1, stride 1, at level 6 of L = 6 with 4 special limbs and dnum 3) gets a
+  DECERR on one read burst of its input ciphertext (c1, limb 3 of 7). It
+  should end with AXI_RD after draining, with the two jobs behind it
+  cancelled. Instead STATUS stays at BUSY and RUNNING with both jobs
+  queued, nothing is outstanding on the memory port, and no beat moves for
+  400,000 cycles, so the test stops. A DECERR on the last c0 limb of a
+  layer's input (seed 102 on the full build) ends with AXI_RD as it should.
 
 Targets
 -------
@@ -162,11 +168,18 @@ Weaknesses
   the build machine, which runs out of memory, so it is synthesized in parts
   (bank, port, arbiter, and the crossbar with the banks as black boxes).
 * The random test (rows top-random-s* and top-red-random-s*) draws jobs at
-  N = 2^12 only, to keep each row to a few minutes, and draws no KEYDIR,
-  ALIGN, bus error or abort. Its draw is weighted by the model's own
-  CAPACITY prediction, so four in five jobs that the model says do not fit
-  are drawn again. A job that reads another job's output is checked bit for
+  N = 2^12 only, to keep each row to a few minutes. Its draw is weighted by
+  the model's own CAPACITY prediction, so four in five jobs that the model
+  says do not fit are drawn again. A job that reads another job's output is checked bit for
   bit but not decoded.
+* The fault rows of the random test (top-random-fault-s* and
+  top-red-random-fault-s*) draw ALIGN, KEYDIR, bus errors and aborts, one
+  fault on about one job in four. They draw no fault on a ring fetch, the
+  context or its conversion tables, a layer's weights or masks, or the
+  workspace, and no DESC from a context header. A read error goes only on a
+  beat that the job must read. An abort is aimed at a drawn cycle, not at a
+  drawn micro-op, so an abort in the cycle a job completes is left to
+  chance.
 * The model reads three points of the capacity rule that its text leaves
   open. A call is keyed when any directory entry of the call has a Galois
   element other than 1, so a conjugation counts. "That sum" of the spilled

@@ -14,6 +14,7 @@
 `include "test_limbs.svh"
 `include "test_capacity.svh"
 `include "test_random.svh"
+`include "test_random_faults.svh"
 `include "test_layer_errors.svh"
 `include "test_rotsum_errors.svh"
 

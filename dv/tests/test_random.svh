@@ -31,6 +31,8 @@
   // Run time goes with rotations times limbs, about 2,200 cycles each on the full build and
   // five times that on the reduced one. A seed's jobs share this budget.
   localparam int unsigned RotationLimbBudget = 240;
+  localparam int unsigned FaultRotationLimbBudget = 120;
+  int unsigned rotation_limb_budget = RotationLimbBudget;
   localparam int unsigned MaxLayerRotations = 40;
 
   // Limb slots of the scratchpad at N = 2^12. On a small scratchpad (64 slots in the reduced
@@ -254,7 +256,7 @@
               !draws[i-1].spoiled;
           bit feeds_layer = i + 1 < count && draws[i+1].after == i &&
               draws[i+1].op == constant("OP_CONV");
-          int unsigned left = (spent + 40 < RotationLimbBudget) ? RotationLimbBudget - spent : 40;
+          int unsigned left = (spent + 40 < rotation_limb_budget) ? rotation_limb_budget - spent : 40;
           draw_layer(draws[i], i > 0 ? draws[i-1] : none, follow, feeds_layer,
                      (i + 1 < count) ? left * 3 / 5 : left);
           if (!follow && random.chance(5)) spoil_layer(draws[i]);
@@ -347,6 +349,11 @@
       3: return "CAPACITY";
       4: return "LEVEL";
       5: return "KEYDIR";
+      6: return "AXI_RD";
+      7: return "AXI_WR";
+      8: return "ABORT";
+      9: return "CANCELLED";
+      10: return "INTERNAL";
       default: return $sformatf("code %0d", code);
     endcase
   endfunction
@@ -375,6 +382,9 @@
     int handle;
 
     watchdog.set_budget(12_000_000, "random");
+
+    // Faulted jobs run again once their fault is gone, so those seeds draw smaller jobs
+    if ($test$plusargs("FAULTS")) rotation_limb_budget = FaultRotationLimbBudget;
     draw_memory();
     draw_jobs(draws);
     foreach (draws[i]) note("test_random", draw_text(i, draws[i]));
@@ -388,6 +398,11 @@
       jobs.push_back(job);
       note("test_random", $sformatf("job %0d: the model expects %s", i,
                                     code_name(snk_model_expect_status(handle))));
+    end
+    if ($test$plusargs("FAULTS")) begin
+      run_faults(draws, jobs);
+      foreach (jobs[i]) snk_model_free(jobs[i].handle);
+      return;
     end
     if ($test$plusargs("DRAW_ONLY")) return;
 
