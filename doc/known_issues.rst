@@ -16,8 +16,11 @@ Failing tests
   should end with AXI_RD after draining, with the two jobs behind it
   cancelled. Instead STATUS stays at BUSY and RUNNING with both jobs
   queued, nothing is outstanding on the memory port, and no beat moves for
-  400,000 cycles, so the test stops. A DECERR on the last c0 limb of a
-  layer's input (seed 102 on the full build) ends with AXI_RD as it should.
+  400,000 cycles, so the test stops. The same job also hung with SLVERR,
+  with the error on c0 limb 3 or c1 limb 0, and with a read latency of one
+  cycle. An error on the input header, on the last limb of c0 or c1, on
+  the key directory or on a weight ended with AXI_RD as specified. These
+  variants were run from a scratch copy of the test and are not rows.
 
 Targets
 -------
