@@ -183,6 +183,14 @@ Weaknesses
   beat that the job must read. An abort is aimed at a drawn cycle, not at a
   drawn micro-op, so an abort in the cycle a job completes is left to
   chance.
+* The interface document does not say whether a record write that fails
+  sets IRQ_STATUS.DONE, although its write response does arrive. The fault
+  rows accept either when no other record has been written since the
+  interrupts were last cleared.
+* The interface document does not order the LEVEL of a ROTSUM that
+  rescales at level 0, which may stop the job at the rescale, against a
+  KEYDIR of the same job. The fault rows therefore put no directory or key
+  fault on a job that ends with LEVEL.
 * The model reads three points of the capacity rule that its text leaves
   open. A call is keyed when any directory entry of the call has a Galois
   element other than 1, so a conjugation counts. "That sum" of the spilled
