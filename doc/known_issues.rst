@@ -214,7 +214,9 @@ Weaknesses
   of 16, a DR-15 cancellation behind a read error and an AXI_WR record are
   seen in the command unit's testbench, whose sequencer is a stand-in, and
   only the scratchpad's testbench meets a sleeping bank on a port other
-  than the mover's write port. No top-level test reaches them.
+  than the mover's write port. The fault rows of the random test make the
+  DR-15 case and an AXI_WR record at the top level (seeds 106 and 135 on
+  the full build), but only in the simulator, which counts no coverage.
 * 22 lines and 22 branches are hit by no test, all listed in
   ``build/coverage/uncovered.txt`` after ``make coverage``. Most are in the
   sequencer: the expander's stop checks in the states between a layer's
