@@ -19,8 +19,10 @@ Failing tests
   400,000 cycles, so the test stops. The same job also hung with SLVERR,
   with the error on c0 limb 3 or c1 limb 0, and with a read latency of one
   cycle. An error on the input header, on the last limb of c0 or c1, on
-  the key directory or on a weight ended with AXI_RD as specified. These
-  variants were run from a scratch copy of the test and are not rows.
+  the key directory or on a weight ended with AXI_RD as specified. The
+  reduced build hangs in the same way with a DECERR on c1 limb 1 of a
+  depthwise layer's input (seed 141 with its drawn fault moved there).
+  These variants were run from a scratch copy of the test and are not rows.
 
 Targets
 -------
