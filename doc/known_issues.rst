@@ -10,8 +10,19 @@ failing the run.
 Failing tests
 -------------
 
-No row of ``dv/tests.txt`` fails today, and ``dv/known_failures.txt`` is
-empty.
+* top-random-fault-s111 hangs. The first job (CONV 4x4x4 to 4x4x4, kernel
+  1, stride 1, at level 6 of L = 6 with 4 special limbs and dnum 3) gets a
+  DECERR on one read burst of its input ciphertext (c1, limb 3 of 7). It
+  should end with AXI_RD after draining, with the two jobs behind it
+  cancelled. Instead STATUS stays at BUSY and RUNNING with both jobs
+  queued, nothing is outstanding on the memory port, and no beat moves for
+  400,000 cycles, so the test stops. The same job also hung with SLVERR,
+  with the error on c0 limb 3 or c1 limb 0, and with a read latency of one
+  cycle. An error on the input header, on the last limb of c0 or c1, on
+  the key directory or on a weight ended with AXI_RD as specified. The
+  reduced build hangs in the same way with a DECERR on c1 limb 1 of a
+  depthwise layer's input (seed 141 with its drawn fault moved there).
+  These variants were run from a scratch copy of the test and are not rows.
 
 Targets
 -------
@@ -165,11 +176,26 @@ Weaknesses
   the build machine, which runs out of memory, so it is synthesized in parts
   (bank, port, arbiter, and the crossbar with the banks as black boxes).
 * The random test (rows top-random-s* and top-red-random-s*) draws jobs at
-  N = 2^12 only, to keep each row to a few minutes, and draws no KEYDIR,
-  ALIGN, bus error or abort. Its draw is weighted by the model's own
-  CAPACITY prediction, so four in five jobs that the model says do not fit
-  are drawn again. A job that reads another job's output is checked bit for
+  N = 2^12 only, to keep each row to a few minutes. Its draw is weighted by
+  the model's own CAPACITY prediction, so four in five jobs that the model
+  says do not fit are drawn again. A job that reads another job's output is checked bit for
   bit but not decoded.
+* The fault rows of the random test (top-random-fault-s* and
+  top-red-random-fault-s*) draw ALIGN, KEYDIR, bus errors and aborts, one
+  fault on about one job in four. They draw no fault on a ring fetch, the
+  context or its conversion tables, a layer's weights or masks, or the
+  workspace, and no DESC from a context header. A read error goes only on a
+  beat that the job must read. An abort is aimed at a drawn cycle, not at a
+  drawn micro-op, so an abort in the cycle a job completes is left to
+  chance.
+* The interface document does not say whether a record write that fails
+  sets IRQ_STATUS.DONE, although its write response does arrive. The fault
+  rows accept either when no other record has been written since the
+  interrupts were last cleared.
+* The interface document does not order the LEVEL of a ROTSUM that
+  rescales at level 0, which may stop the job at the rescale, against a
+  KEYDIR of the same job. The fault rows therefore put no directory or key
+  fault on a job that ends with LEVEL.
 * The model reads three points of the capacity rule that its text leaves
   open. A call is keyed when any directory entry of the call has a Galois
   element other than 1, so a conjugation counts. "That sum" of the spilled
@@ -191,7 +217,9 @@ Weaknesses
   the mover's write port. No top-level test reaches that case.
 * The top-level bus-error rows (axi_rd_cancel, axi_wr_job) and the full-queue
   row run on the reduced build only. Their header-write checks cover a
-  ROTSUM job, and no test fails the header write of a CONV job.
+  ROTSUM job, and no test fails the header write of a CONV job. The fault
+  rows of the random test also make the DR-15 case and an AXI_WR record at
+  the top level on the full build (seeds 106 and 135), in the simulator only.
 * 22 lines and 22 branches are hit by no test, all listed in
   ``build/coverage/uncovered.txt`` after ``make coverage``. Most are in the
   sequencer: the expander's stop checks in the states between a layer's
