@@ -64,7 +64,10 @@ module snk_dma_store
   logic                            flushing;
   logic                            accept;
 
-  assign uop_ready = rst_n && !flushing && !uop_flush
+  // A micro-op offered during the flush was issued before it and counts as in
+  // flight, so we take it and retire it without traffic. Once the flush input
+  // falls, an offer belongs to the next job and waits for our own flush to end.
+  assign uop_ready = rst_n && (uop_flush || !flushing)
       && (wr_ptr - retire_ptr) != (SlotPtrW + 1)'(SLOTS);
   assign accept = uop_valid && uop_ready;
   assign slot_wr_ptr = wr_ptr;
