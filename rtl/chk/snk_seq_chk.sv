@@ -24,6 +24,7 @@ module snk_seq_chk
     input issue_t [NumUnits-1:0] slot_issue,
     input logic   [NumUnits-1:0] unit_ready,
     input logic   [NumUnits-1:0] unit_work,
+    input logic   [NumUnits-1:0] unit_busy,
 
     input logic [NumUnits-1:0]           unit_retire_valid,
     input logic [NumUnits-1:0][TagW-1:0] unit_retire_tag,
@@ -31,6 +32,7 @@ module snk_seq_chk
 
     input logic flushing,
     input logic sb_clear,
+    input logic drained,
     input logic err_valid
 );
 
@@ -228,6 +230,12 @@ module snk_seq_chk
     else $error("snk_seq_chk: unit %0d has work in its slot but no clock enable", u);
   end
 
+  // A flush must end once the units are quiet. A micro-op stranded in an issue
+  // slot that its unit refuses keeps the scoreboard from draining and hangs the job.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (flushing && unit_busy == '0) [* 8] |-> drained)
+  else $error("snk_seq_chk: flush still held with every unit quiet");
+
   // The scoreboard is cleared only once nothing is outstanding
   assert property (@(posedge clk) disable iff (!rst_n) sb_clear |-> model_empty)
   else $error("snk_seq_chk: scoreboard cleared with micro-ops outstanding");
@@ -299,6 +307,7 @@ bind snk_seq_dispatch snk_seq_chk #(
     .slot_issue(slot_issue),
     .unit_ready(unit_ready),
     .unit_work(unit_work),
+    .unit_busy(unit_busy),
     .unit_retire_valid(unit_retire_valid),
     .unit_retire_tag({
       bconv_uop.retire_tag,
@@ -310,5 +319,6 @@ bind snk_seq_dispatch snk_seq_chk #(
     .retire_q(retire_q),
     .flushing(flushing),
     .sb_clear(sb_clear),
+    .drained(drained),
     .err_valid(seq.err_valid)
 );
