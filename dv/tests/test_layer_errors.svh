@@ -1,4 +1,4 @@
-// Layer descriptors that the command unit passes and the sequencer refuses
+// Layers that the sequencer refuses or stops
 
   // Posts a changed copy of a loaded layer and expects it to stop with code, writing nothing
   task automatic expect_layer_error(input string what, input snk_desc desc, input int unsigned tag,
@@ -45,4 +45,89 @@
     desc.set("DESC_WS_SIZE", 0, 4);
     expect_layer_error("no workspace", desc, 32'h1e00_0002, constant("ERR_CAPACITY"));
     snk_model_free(job.handle);
+  endtask
+
+  // A read error on a layer's input ciphertext with two jobs queued behind it. The
+  // failing load retires while the next load waits in its issue slot, so the flush
+  // meets a micro-op that the mover has not taken yet.
+  task automatic test_layer_read_error();
+    job_t jobs[3];
+    record_t record;
+    int handle;
+    int unsigned top;
+    int unsigned head;
+    int unsigned index;
+    int unsigned pending;
+    longint unsigned limb_beats;
+    longint unsigned fault_addr;
+    watchdog.set_budget(3_000_000, "layer_read_error");
+    mem.set_latency(130, 83);
+    mem.set_jitter(40, 119);
+    mem.set_stalls(0, 15, 27, 31, 0);
+
+    // 4x4x4 to 4x4x4 with a 1x1 kernel at N = 2^12 on the top level, with 4 special limbs
+    // and dnum 3 where it fits, and with 2 and dnum 2 on the reduced build's scratchpad
+    top = 6;
+    for (int i = 0; i < 3; i++) begin
+      handle = new_case(3441 + i);
+      setup_conv(handle, 12, top, (top == 6) ? 4 : 2, (top == 6) ? 3 : 2, 4, 4, 4, 4, 1, 1, 1, 0);
+      case_set(handle, "level", top);
+      case_set(handle, "tag", 32'h1e10_0000 + i);
+      if (!load_case(handle, CaseBase + i * CaseSpacing, jobs[i])) return;
+      if (snk_model_expect_status(handle) == constant("ERR_CAPACITY") && i == 0 && top == 6) begin
+        snk_model_free(handle);
+        top = 3;
+        i--;
+        continue;
+      end
+      if (snk_model_expect_status(handle) != constant("ERR_NONE")) begin
+        fail("test_layer_read_error", $sformatf("the model expects code %0d for job %0d",
+                                                snk_model_expect_status(handle), i));
+        return;
+      end
+    end
+
+    // DECERR on beat 31 of the fourth c1 limb (the second at top 3), after the header and c0
+    limb_beats = (64'd9 << 11) / 64;
+    fault_addr = snk_model_addr(jobs[0].handle, "ct_in") +
+        64 * (1 + ((top == 6) ? 10 : 5) * limb_beats + 31);
+    mem.add_error_range(fault_addr, 64, 1, 1, 0);
+    note("test_layer_read_error", $sformatf("top level %0d, DECERR at %h", top, fault_addr));
+
+    ring_setup(8);
+    host.write_reg("IRQ_ENABLE", host.field_value("IRQ.DONE", 1) | host.field_value("IRQ.ERROR", 1));
+    foreach (jobs[i]) begin
+      poison_outputs(jobs[i]);
+      post_job(jobs[i]);
+    end
+    set_enable(1);
+    doorbell();
+
+    // AXI_RD after draining, then both queued jobs cancelled, then the error posted
+    expect_record(jobs[0].tag, constant("ERR_AXI_RD"), 1_000_000, record);
+    expect_quiet("test_layer_read_error");
+    for (int i = 1; i < 3; i++) expect_record(jobs[i].tag, constant("ERR_CANCELLED"), 20_000, record);
+    wait_status("STATUS.HALTED", 1, 20_000);
+    expect_halted(constant("ERR_AXI_RD"));
+    host.read_reg("RING_HEAD", head);
+    host.read_reg("CPL_INDEX", index);
+    if (head != 3 || index != 3)
+      fail("test_layer_read_error", $sformatf("halted with RING_HEAD %0d and CPL_INDEX %0d, expected 3 and 3",
+                                              head, index));
+    pending = host.field_value("IRQ.ERROR", 1);
+    foreach (jobs[i]) if (job_irq(jobs[i])) pending |= host.field_value("IRQ.DONE", 1);
+    wait_irq(200);
+    service_irq(pending);
+
+    // With the fault gone the same layer runs bit-exact
+    mem.clear_error_ranges();
+    clear_error();
+    post_job(jobs[0]);
+    doorbell();
+    finish_job(jobs[0], 2_000_000, record);
+    if (job_irq(jobs[0])) begin
+      wait_irq(200);
+      service_irq(host.field_value("IRQ.DONE", 1));
+    end
+    foreach (jobs[i]) snk_model_free(jobs[i].handle);
   endtask
