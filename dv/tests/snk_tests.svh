@@ -41,7 +41,7 @@
       "capacity": test_capacity();
       "random": test_random();
       "layer_errors": test_layer_errors();
-      "layer_read_error": test_layer_read_error();
+      "layer_axi_error": test_layer_axi_error();
       "rotsum_errors": test_rotsum_errors();
       default: fail("tb", $sformatf("no test named %s", name));
     endcase

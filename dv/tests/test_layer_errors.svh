@@ -50,7 +50,7 @@
   // A read error on a layer's input ciphertext with two jobs queued behind it. The
   // failing load retires while the next load waits in its issue slot, so the flush
   // meets a micro-op that the mover has not taken yet.
-  task automatic test_layer_read_error();
+  task automatic test_layer_axi_error();
     job_t jobs[3];
     record_t record;
     int handle;
@@ -60,7 +60,7 @@
     int unsigned pending;
     longint unsigned limb_beats;
     longint unsigned fault_addr;
-    watchdog.set_budget(3_000_000, "layer_read_error");
+    watchdog.set_budget(3_000_000, "layer_axi_error");
     mem.set_latency(130, 83);
     mem.set_jitter(40, 119);
     mem.set_stalls(0, 15, 27, 31, 0);
@@ -81,7 +81,7 @@
         continue;
       end
       if (snk_model_expect_status(handle) != constant("ERR_NONE")) begin
-        fail("test_layer_read_error", $sformatf("the model expects code %0d for job %0d",
+        fail("test_layer_axi_error", $sformatf("the model expects code %0d for job %0d",
                                                 snk_model_expect_status(handle), i));
         return;
       end
@@ -92,7 +92,7 @@
     fault_addr = snk_model_addr(jobs[0].handle, "ct_in") +
         64 * (1 + ((top == 6) ? 10 : 5) * limb_beats + 31);
     mem.add_error_range(fault_addr, 64, 1, 1, 0);
-    note("test_layer_read_error", $sformatf("top level %0d, DECERR at %h", top, fault_addr));
+    note("test_layer_axi_error", $sformatf("top level %0d, DECERR at %h", top, fault_addr));
 
     ring_setup(8);
     host.write_reg("IRQ_ENABLE", host.field_value("IRQ.DONE", 1) | host.field_value("IRQ.ERROR", 1));
@@ -105,14 +105,14 @@
 
     // AXI_RD after draining, then both queued jobs cancelled, then the error posted
     expect_record(jobs[0].tag, constant("ERR_AXI_RD"), 1_000_000, record);
-    expect_quiet("test_layer_read_error");
+    expect_quiet("test_layer_axi_error");
     for (int i = 1; i < 3; i++) expect_record(jobs[i].tag, constant("ERR_CANCELLED"), 20_000, record);
     wait_status("STATUS.HALTED", 1, 20_000);
     expect_halted(constant("ERR_AXI_RD"));
     host.read_reg("RING_HEAD", head);
     host.read_reg("CPL_INDEX", index);
     if (head != 3 || index != 3)
-      fail("test_layer_read_error", $sformatf("halted with RING_HEAD %0d and CPL_INDEX %0d, expected 3 and 3",
+      fail("test_layer_axi_error", $sformatf("halted with RING_HEAD %0d and CPL_INDEX %0d, expected 3 and 3",
                                               head, index));
     pending = host.field_value("IRQ.ERROR", 1);
     foreach (jobs[i]) if (job_irq(jobs[i])) pending |= host.field_value("IRQ.DONE", 1);
