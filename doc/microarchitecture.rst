@@ -236,8 +236,13 @@ Flush
 
 When a job stops, the sequencer drops its pending micro-ops and raises flush
 to the units. A unit may end its current micro-op early but retires it
-exactly once. The mover stops issuing bursts, accepts and discards the data
-of every outstanding read and waits for every write response. The NTT unit
+exactly once. A micro-op that was already in a unit's issue slot when the
+flush began counts as issued, so the unit must still take it while flush is
+high and retire it. The mover stops issuing bursts, accepts and discards the
+data of every outstanding read and waits for every write response. It takes
+a load or store offered during the flush and retires it with no memory
+traffic. After flush falls it refuses new micro-ops until its own flush has
+ended, because those belong to the next job. The NTT unit
 stops new reads, finishes those issued and forgets its twiddle table.
 
 Budgets
