@@ -173,6 +173,7 @@ module tb_dma;
   int unsigned max_writes_out = 0;
   int unsigned r_valid_cycles = 0;
   int unsigned stray_w_beats = 0;
+  longint unsigned burst_addrs[$];
 
   // AR
   always @(posedge clk) begin
@@ -182,6 +183,7 @@ module tb_dma;
       b.len = arlen;
       b.ready_at = cycle + rd_latency;
       ar_q.push_back(b);
+      burst_addrs.push_back(araddr);
       reads_out++;
       if (reads_out > max_reads_out) max_reads_out = reads_out;
     end
@@ -221,6 +223,7 @@ module tb_dma;
       b.len = awlen;
       b.ready_at = 0;
       aw_q.push_back(b);
+      burst_addrs.push_back(awaddr);
       writes_out++;
       if (writes_out > max_writes_out) max_writes_out = writes_out;
     end
@@ -891,6 +894,47 @@ module tb_dma;
     repeat (300) @(posedge clk);
     if (pwr.mem_active) fail("mover still active after the held flush");
     if (reads_out != 0 || writes_out != 0) fail("transactions left after the held flush");
+
+    // A micro-op still offered while the flush is held was issued before it, so it must
+    // be taken and retired with no burst of its own
+    all_ready();
+    rd_latency = 400;
+    wr_latency = 400;
+    for (int i = 0; i < 6; i++) begin
+      queue_load(9000 + (i % 3) * BlockRows, 0, BlockRows, 64'h70_0000 + i * 64'h4800, 1);
+      queue_store(9500 + (i % 3) * BlockRows, 0, BlockRows, 64'h78_0000 + i * 64'h4800, 1);
+    end
+    repeat (60) @(posedge clk);
+    if (load_q.size() == 0 || store_q.size() == 0) fail("no micro-op left to offer at the flush");
+    load_uop.flush  <= 1'b1;
+    store_uop.flush <= 1'b1;
+    begin
+      op_t offered[$];
+      int unsigned first_burst = burst_addrs.size();
+      int unsigned held = 0;
+      foreach (load_q[i]) offered.push_back(load_q[i]);
+      foreach (store_q[i]) offered.push_back(store_q[i]);
+      @(posedge clk);
+      while ((load_uop.busy || store_uop.busy || load_q.size() != 0 || store_q.size() != 0) &&
+             held < 20000) begin
+        @(posedge clk);
+        held++;
+      end
+      if (held >= 20000) fail("micro-ops offered during a held flush were not taken");
+      for (int b = first_burst; b < burst_addrs.size(); b++) begin
+        foreach (offered[i]) begin
+          if (burst_addrs[b] >= offered[i].addr &&
+              burst_addrs[b] < offered[i].addr + 64 * 9 * offered[i].num_rows * LANES / 128)
+            fail($sformatf("burst at %h for a micro-op taken during the flush", burst_addrs[b]));
+        end
+      end
+    end
+    load_uop.flush  <= 1'b0;
+    store_uop.flush <= 1'b0;
+    wait_done();
+    repeat (300) @(posedge clk);
+    if (reads_out != 0 || writes_out != 0) fail("transactions left after the offered micro-ops");
+
     all_ready();
     rd_latency = 20;
     wr_latency = 10;
