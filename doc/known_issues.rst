@@ -190,7 +190,10 @@ Weaknesses
   of 16, a DR-15 cancellation behind a read error and an AXI_WR record are
   seen in the command unit's testbench, whose sequencer is a stand-in, and
   only the scratchpad's testbench meets a sleeping bank on a port other
-  than the mover's write port. No top-level test reaches them.
+  than the mover's write port. No top-level Verilator row reaches them.
+  The rows top-layer_axi_error and top-red-layer_axi_error cancel two jobs
+  behind a read error, but ``make coverage`` counts cover points from the
+  Verilator rows alone.
 * 22 lines and 22 branches are hit by no test, all listed in
   ``build/coverage/uncovered.txt`` after ``make coverage``. Most are in the
   sequencer: the expander's stop checks in the states between a layer's
