@@ -82,7 +82,7 @@
       end
       if (snk_model_expect_status(handle) != constant("ERR_NONE")) begin
         fail("test_layer_axi_error", $sformatf("the model expects code %0d for job %0d",
-                                                snk_model_expect_status(handle), i));
+                                               snk_model_expect_status(handle), i));
         return;
       end
     end
@@ -112,8 +112,8 @@
     host.read_reg("RING_HEAD", head);
     host.read_reg("CPL_INDEX", index);
     if (head != 3 || index != 3)
-      fail("test_layer_axi_error", $sformatf("halted with RING_HEAD %0d and CPL_INDEX %0d, expected 3 and 3",
-                                              head, index));
+      fail("test_layer_axi_error", $sformatf("halted with RING_HEAD %0d and CPL_INDEX %0d, not 3",
+                                             head, index));
     pending = host.field_value("IRQ.ERROR", 1);
     foreach (jobs[i]) if (job_irq(jobs[i])) pending |= host.field_value("IRQ.DONE", 1);
     wait_irq(200);
