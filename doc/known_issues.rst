@@ -10,19 +10,11 @@ failing the run.
 Failing tests
 -------------
 
-* top-random-fault-s111 hangs. The first job (CONV 4x4x4 to 4x4x4, kernel
-  1, stride 1, at level 6 of L = 6 with 4 special limbs and dnum 3) gets a
-  DECERR on one read burst of its input ciphertext (c1, limb 3 of 7). It
-  should end with AXI_RD after draining, with the two jobs behind it
-  cancelled. Instead STATUS stays at BUSY and RUNNING with both jobs
-  queued, nothing is outstanding on the memory port, and no beat moves for
-  400,000 cycles, so the test stops. The same job also hung with SLVERR,
-  with the error on c0 limb 3 or c1 limb 0, and with a read latency of one
-  cycle. An error on the input header, on the last limb of c0 or c1, on
-  the key directory or on a weight ended with AXI_RD as specified. The
-  reduced build hangs in the same way with a DECERR on c1 limb 1 of a
-  depthwise layer's input (seed 141 with its drawn fault moved there).
-  These variants were run from a scratch copy of the test and are not rows.
+No row of ``dv/tests.txt`` fails today, and ``dv/known_failures.txt`` is
+empty. The hang that top-random-fault-s111 found (a read error on a
+layer's input limb other than the last) is fixed in the mover's load and
+store units, and the rows top-layer_axi_error and top-red-layer_axi_error
+run that case directly.
 
 Targets
 -------
@@ -229,6 +221,11 @@ Weaknesses
 * ``make coverage`` took 728 s of wall time and 4,026 CPU-seconds in a run
   of ``.ci/run`` on an 8-core machine that also ran one long simulation,
   against an aim of 10 to 15 minutes.
+* The mutant runner reads each run log whole. Under M03 a bound assertion
+  of the mover fails on every cycle of unit-dma, so the log grows to about
+  2.6 GB (0.7 GB under M27), and on a loaded machine the runner was killed
+  for memory before it recorded either result. Both logs end with the
+  test's failure.
 * unit-expand runs about 300 s on a quiet machine and twice that on a
   loaded one, against the test runner's limit of 900 s.
 * The scratchpad's 128-way read return fits the period on a full-size

@@ -44,6 +44,7 @@
       "capacity": test_capacity();
       "random": test_random();
       "layer_errors": test_layer_errors();
+      "layer_axi_error": test_layer_axi_error();
       "rotsum_errors": test_rotsum_errors();
       "queue_full": test_queue_full();
       "axi_rd_cancel": test_axi_rd_cancel();
