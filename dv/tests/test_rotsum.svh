@@ -14,9 +14,20 @@
 
   task automatic test_rotsum();
     record_t record;
-    job_t jobs[3];
+    job_t jobs[$];
+    job_t job;
     int handle;
     int unsigned slots = (1 << 12) / 2;
+    int unsigned job_count = 3;
+
+    // Gate-level runs take the first job alone (+ROTSUM_JOBS=1), because the
+    // three together run for hours on the netlists. The later jobs draw their
+    // values after the first, so the first job is the same either way.
+    void'($value$plusargs("ROTSUM_JOBS=%d", job_count));
+    if (job_count < 1 || job_count > 3) begin
+      fail("tb", $sformatf("ROTSUM_JOBS must be 1 to 3, not %0d", job_count));
+      return;
+    end
 
     watchdog.set_budget(4_000_000, "rotsum");
     mem.set_latency(random.range(20, 120), random.range(10, 60));
@@ -33,24 +44,31 @@
     case_set(handle, "conj2", 1);
     case_set(handle, "rot3", random.range(1, slots - 2));
     case_set(handle, "tag", 32'h7500_0001);
-    if (!load_case(handle, CaseBase, jobs[0])) return;
+    if (!load_case(handle, CaseBase, job)) return;
+    jobs.push_back(job);
 
     // O > R, weights after ModDown, with a rescale
-    handle = new_case(seed_value * 7 + 2);
-    setup_rotsum(handle, 3, 2, 2, 2, 3);
-    case_set(handle, "rot0", random.range(1, slots - 1));
-    case_set(handle, "rot1", 0);
-    case_set(handle, "rescale", 1);
-    case_set(handle, "tag", 32'h7500_0002);
-    if (!load_case(handle, CaseBase + CaseSpacing, jobs[1])) return;
+    if (job_count > 1) begin
+      handle = new_case(seed_value * 7 + 2);
+      setup_rotsum(handle, 3, 2, 2, 2, 3);
+      case_set(handle, "rot0", random.range(1, slots - 1));
+      case_set(handle, "rot1", 0);
+      case_set(handle, "rescale", 1);
+      case_set(handle, "tag", 32'h7500_0002);
+      if (!load_case(handle, CaseBase + CaseSpacing, job)) return;
+      jobs.push_back(job);
+    end
 
     // A single plain rotation
-    handle = new_case(seed_value * 7 + 3);
-    setup_rotsum(handle, 2, 2, 1, 1, 1);
-    case_set(handle, "rot0", random.range(1, slots - 1));
-    case_set(handle, "unit_weights", 1);
-    case_set(handle, "tag", 32'h7500_0003);
-    if (!load_case(handle, CaseBase + 2 * CaseSpacing, jobs[2])) return;
+    if (job_count > 2) begin
+      handle = new_case(seed_value * 7 + 3);
+      setup_rotsum(handle, 2, 2, 1, 1, 1);
+      case_set(handle, "rot0", random.range(1, slots - 1));
+      case_set(handle, "unit_weights", 1);
+      case_set(handle, "tag", 32'h7500_0003);
+      if (!load_case(handle, CaseBase + 2 * CaseSpacing, job)) return;
+      jobs.push_back(job);
+    end
 
     foreach (jobs[i]) post_job(jobs[i]);
     set_enable(1);
