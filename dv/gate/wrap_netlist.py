@@ -59,6 +59,32 @@ def is_clock(name, width):
     return width == 1 and re.fullmatch(r"clk(_\w+)?", name) is not None
 
 
+def replies(inputs, outputs):
+    """Reply valids among the inputs, each with the request handshake it answers.
+
+    A reply (rsp_valid, or retire_valid of a micro-op port) is only drawn while a
+    request is owed, because a reply with nothing asked reads a request queue
+    that is empty and unknown, which no neighbour in the engine can cause.
+    """
+    input_names = {name for name, _ in inputs}
+    output_names = {name for name, _ in outputs}
+    found = []
+    for name, width in inputs:
+        prefix, _, field = name.rpartition(".")
+        if width != 1 or not prefix:
+            continue
+        if field == "rsp_valid":
+            request, request_ready = f"{prefix}.req_valid", f"{prefix}.req_ready"
+        elif field == "retire_valid":
+            request, request_ready = f"{prefix}.valid", f"{prefix}.ready"
+        else:
+            continue
+        if request in output_names and request_ready in input_names:
+            reply_ready = f"{prefix}.rsp_ready" if f"{prefix}.rsp_ready" in output_names else None
+            found.append((name, reply_ready, request, request_ready))
+    return found
+
+
 def xstart_bench(unit, ports):
     """A testbench for the netlist alone: unknown start, random known inputs."""
     inputs = [(name, width) for direction, name, width in ports if direction == "input"]
@@ -70,6 +96,7 @@ def xstart_bench(unit, ports):
     if not controls:
         sys.exit(f"wrap_netlist: {unit} has no control output to check")
     data_inputs = [(name, width) for name, width in inputs if name not in clocks and name != "rst_n"]
+    answers = replies(inputs, outputs)
 
     def signal(name):
         return "port_" + re.sub(r"\W", "_", name)
@@ -103,6 +130,21 @@ def xstart_bench(unit, ports):
     text.append("  );")
     text.append("")
 
+    if answers:
+        text.append("  // Requests accepted and not yet answered")
+        text.append(f"  int unsigned owed[{len(answers)}];")
+        text.append("")
+        text.append("  always @(posedge clk) begin")
+        for index, (reply, reply_ready, request, request_ready) in enumerate(answers):
+            accepted = f"{signal(request)} === 1'b1 && {signal(request_ready)} === 1'b1"
+            answered = f"{signal(reply)} === 1'b1"
+            if reply_ready:
+                answered += f" && {signal(reply_ready)} === 1'b1"
+            text.append(f"    if (rst_n !== 1'b1) owed[{index}] <= 0;")
+            text.append(f"    else owed[{index}] <= owed[{index}] + int'({accepted}) - int'({answered});")
+        text.append("  end")
+        text.append("")
+
     text.append("  // Random known inputs")
     text.append("  task automatic draw_inputs();")
     for name, width in data_inputs:
@@ -112,6 +154,8 @@ def xstart_bench(unit, ports):
         else:
             text.append(f"    {signal(name)} = '0;")
             text.append(f"    repeat ({words}) {signal(name)} = {{{signal(name)}, $urandom}};")
+    for index, (reply, _, _, _) in enumerate(answers):
+        text.append(f"    if (owed[{index}] == 0) {signal(reply)} = 1'b0;")
     text.append("  endtask")
     text.append("")
 
