@@ -9,7 +9,9 @@ the run when a control output is unknown at any clock edge after the first
 edge out of reset.
 
 It also writes a testbench that runs the netlist alone from unknown values,
-with every input but the clocks and the reset drawn anew each cycle.
+with every input but the clocks and the reset drawn anew each cycle, and a
+reply drawn only while a request is owed. Both print the checked outputs that
+the run never drove high.
 """
 
 import argparse
