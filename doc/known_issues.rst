@@ -221,11 +221,6 @@ Weaknesses
 * ``make coverage`` took 728 s of wall time and 4,026 CPU-seconds in a run
   of ``.ci/run`` on an 8-core machine that also ran one long simulation,
   against an aim of 10 to 15 minutes.
-* The mutant runner reads each run log whole. Under M03 a bound assertion
-  of the mover fails on every cycle of unit-dma, so the log grows to about
-  2.6 GB (0.7 GB under M27), and on a loaded machine the runner was killed
-  for memory before it recorded either result. Both logs end with the
-  test's failure.
 * unit-expand runs about 300 s on a quiet machine and twice that on a
   loaded one, against the test runner's limit of 900 s.
 * The scratchpad's 128-way read return fits the period on a full-size

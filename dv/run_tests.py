@@ -15,6 +15,7 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 
 # A test passes only when it exits 0, prints its pass line and reports no error
+LOG_LIMIT = 64 << 20
 FAIL_PATTERNS = re.compile(r"TEST FAILED|%Error|^ERROR|Assertion failed|^FAIL\b|^[\w-]+: FAIL(ED)?\b|Error:", re.MULTILINE)
 PASS_PATTERN = re.compile(r"^(TEST PASSED|PASS\b|[\w-]+: PASS(ED)?\b)", re.MULTILINE)
 
@@ -92,25 +93,38 @@ def run_logged(command, log, timeout, env=None):
         # A process group of its own, so a time-out also ends the compilers or the simulator
         process = subprocess.Popen(command, cwd=ROOT, stdout=output, stderr=subprocess.STDOUT,
                                    start_new_session=True, env=env)
-        expired = threading.Event()
+        stopped = []
+        done = threading.Event()
 
-        def expire():
-            expired.set()
-            try:
-                os.killpg(process.pid, signal.SIGKILL)
-            except ProcessLookupError:
-                pass
+        # An assertion that fires on every cycle can write gigabytes, which the
+        # log readers would then hold in memory, so a log past LOG_LIMIT ends the run
+        def watch():
+            start = time.time()
+            while not done.wait(1.0):
+                if time.time() - start > timeout:
+                    stopped.append(f"wall-clock limit of {timeout} s reached")
+                elif os.path.getsize(log) > LOG_LIMIT:
+                    stopped.append(f"log size limit of {LOG_LIMIT} bytes reached")
+                else:
+                    continue
+                try:
+                    os.killpg(process.pid, signal.SIGKILL)
+                except ProcessLookupError:
+                    pass
+                return
 
-        timer = threading.Timer(timeout, expire)
-        timer.start()
+        watcher = threading.Thread(target=watch, daemon=True)
+        watcher.start()
         _, status, usage = os.wait4(process.pid, 0)
-        timer.cancel()
+        done.set()
+        watcher.join()
         process.returncode = os.waitstatus_to_exitcode(status)
-    if expired.is_set():
+    cpu = usage.ru_utime + usage.ru_stime
+    if stopped:
         with open(log, "a") as output:
-            output.write(f"\nwall-clock limit of {timeout} s reached\n")
-        return None, usage.ru_utime + usage.ru_stime
-    return process.returncode, usage.ru_utime + usage.ru_stime
+            output.write(f"\n{stopped[0]}\n")
+        return None, cpu
+    return process.returncode, cpu
 
 
 class Runner:
