@@ -8,7 +8,7 @@ RTL_full := rtl/snk_rtl.f
 RTL_reduced := rtl/snk_reduced.f
 SIM_FILES := rtl/snk_chk.f
 
-.PHONY: all lint test test-model accuracy elab formal clean
+.PHONY: all lint test test-release test-model accuracy elab formal clean
 
 all: lint test elab
 
@@ -28,6 +28,11 @@ TEST_SIMULATORS ?= sim verilator
 test: test-model
 	$(PYTHON) dv/run_tests.py --list dv/tests.txt --known dv/known_failures.txt --build $(BUILD)/tests \
 	  --simulators "$(TEST_SIMULATORS)"
+
+# More random seeds and a strict-read row, outside CI for its time
+test-release:
+	$(PYTHON) dv/run_tests.py --list dv/tests_release.txt --known dv/known_failures.txt --build $(BUILD)/tests \
+	  --simulators sim
 
 MODEL_SOURCES := dv/model/snk_model.c dv/model/snk_ckks.c dv/model/snk_image.c dv/model/snk_dpi.c
 

@@ -202,7 +202,8 @@ Weaknesses
 * The completion record's field offsets are named in the command unit and
   again in its checker, not once in the package as the descriptor's are.
 * Only the rows top-red-rotsum-strict, top-red-conv-strict and
-  top-conv-strict set ``SNK_RAM_STRICT_READ``, all three in the simulator. In
+  top-conv-strict set ``SNK_RAM_STRICT_READ``, all three in the simulator,
+  and top-conv-strict only in ``make test-release``, outside CI. In
   every other row, and in the coverage run, the flop arrays other than the key
   directory still return their last word after its valid cycle.
 * Only the scratchpad's testbench meets a sleeping bank on a port other than
