@@ -290,7 +290,7 @@ def main():
     text.append("")
     text.append("  // Which checked outputs the test moved")
     text.append("  final begin")
-    text.append("    string never = \"\";")
+    text.append("    automatic string never = \"\";")
     for index, name in enumerate(controls):
         text.append(f"    if (!seen_high[{index}]) never = {{never, \" {name}\"}};")
     text.append(f"    $display(\"gate: %m: {len(controls)} control outputs checked, never high:%s\",")
