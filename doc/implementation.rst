@@ -59,7 +59,14 @@ data from the second cycle after a read. Synthesis without the macros keeps
 the flops' held word. Retention sleep stays a matter of power intent. The
 wrapper's sleep state and wake counter are ordinary flops in the netlist, and
 the power intent maps a sleeping wrapper onto the retention supply of its
-macros.
+macros. The wrapper enters retention at the clock edge after its sleep
+input rises, when that flop sets, so the read data of an access in the cycle
+before is still captured. A reset clears the flop, so the wake of a sleeping
+macro starts at the first edge of reset, and the wrapper takes the array as
+awake once reset ends, after at least eight cycles rather than the 16 of
+``snk_pkg::WakeCycles``. No scratchpad access can follow a reset that
+closely, because the first access of a job waits for the doorbell, the ring
+fetch and a memory read.
 
 Synthesis of the full build
 ---------------------------
