@@ -10,6 +10,14 @@ was timed in parts. Each row below is a fault that was
 shown with a failing case, the fix now in the design, and what runs it today.
 Where the covering test does not exist yet, the row says so.
 
+The change of DR-17 was reviewed after it was built, from the documents
+alone. The reviewer worked sleep requests of one to four cycles, a write to a
+sleeping bank with a dependent read on another port, grants in adjacent
+cycles, reset and flush with grants in flight, and the budgets, and found no
+fault in the logic. The placement of the write crossbar, the cycle in which a
+wrapper enters retention, and some gaps in the documents came out of it.
+They are in the implementation document and the known issues.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 34 7 30 23
