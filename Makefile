@@ -145,8 +145,10 @@ synth: $(foreach unit,$(SYNTH_FULL),$(SYN_BUILD)/full/$(unit)/timing.txt)
 
 # Layout of the reduced build unit by unit: every net routed, no router DRC
 # violation, no negative setup or hold slack at WC and BC, and the routed
-# netlist proved equal to the RTL
-PNR_UNITS ?= $(UNITS)
+# netlist proved equal to the RTL. The sequencer is taken as its two halves,
+# because the proof of its whole netlist gave no answer.
+SEQ_PARTS := snk_seq_expand snk_seq_dispatch
+PNR_UNITS ?= $(patsubst snk_seq,$(SEQ_PARTS),$(UNITS))
 UNIT_CLOCKS_snk_dma := clk clk_dp
 # Synthesis re-encodes the sequencer's state machines, so its proof starts both
 # designs from reset
@@ -184,7 +186,6 @@ endef
 $(foreach unit,$(UNITS),$(eval $(call pnr_unit,$(unit))))
 
 # The sequencer's two halves as tops of their own, whose proofs are smaller
-SEQ_PARTS := snk_seq_expand snk_seq_dispatch
 UNIT_RESET_snk_seq_expand := rst_n
 UNIT_RESET_snk_seq_dispatch := rst_n
 $(foreach unit,$(SEQ_PARTS),$(eval $(call synth_unit,reduced,$(unit))))
@@ -193,8 +194,25 @@ $(foreach unit,$(SEQ_PARTS),$(eval $(call pnr_unit,$(unit))))
 .PHONY: equivalent-seq-parts
 equivalent-seq-parts: $(foreach unit,$(SEQ_PARTS),$(SYN_BUILD)/reduced/$(unit)/equivalent)
 
+# The sequencer with both halves as black boxes must come out as the two
+# instances and nothing else, or the halves' layouts do not cover it
+SEQ_WIRING = $(SYN_BUILD)/reduced/snk_seq_wiring
+$(SEQ_WIRING)/snk_seq.v: $(SYNTH_SOURCES)
+	mkdir -p $(@D)
+	SYNTH_BLACKBOXES="$(SEQ_PARTS)" \
+	  $(SYNTH_CMD) snk_seq $(RTL_reduced) syn/snk_top.sdc $(@D) $(SYNTH_THREADS) "$(SYNTH_DEFINES)" \
+	  $(ASAP7_WC_LIBS) >$(@D)/synth.log 2>&1 || { tail -20 $(@D)/synth.log; exit 1; }
+
+$(SEQ_WIRING)/check.txt: $(SEQ_WIRING)/snk_seq.v
+	awk '/^module /{top = ($$2 ~ /^snk_seq[( ]/ || $$2 == "snk_seq")} \
+	  top && /^  [^ )]/ && $$1 !~ /^(input|output|inout|wire|reg|endmodule)$$/ {print $$1}' $< \
+	  | sort >$@.cells
+	printf 'snk_seq_dispatch\nsnk_seq_expand\n' | diff - $@.cells \
+	  || { echo "snk_seq holds more than its two halves"; exit 1; }
+	printf '%-10s %s\n' snk_seq "wiring only: $$(tr '\n' ' ' <$@.cells)" >$@
+
 # Instances, worst setup and hold slack (ps), unrouted nets and DRC violations
-pnr: $(PNR_SIGNOFF)
+pnr: $(PNR_SIGNOFF) $(if $(filter $(SEQ_PARTS),$(PNR_UNITS)),$(SEQ_WIRING)/check.txt)
 	cat $(filter %.txt,$^) | tee $(SYN_BUILD)/pnr/summary.txt
 
 # Reduced-build netlist of one unit started from unknown values
