@@ -214,24 +214,16 @@ $(SEQ_WIRING)/check.txt: $(SEQ_WIRING)/snk_seq.v
 # A path between the two halves is timed in each half against the 30% of the
 # period that the SDC leaves outside the port. The join adds the output's and
 # the input's slack at WC and takes back the 40% of the period, less the
-# uncertainty, that the two budgets held in reserve. The wire between the
-# halves is not counted.
+# uncertainty, that the two budgets held in reserve (838.8 ps at 2,222 ps).
+# The wire between the halves is not counted.
 $(SYN_BUILD)/pnr/%/port_slack.txt: $(SYN_BUILD)/pnr/%/6_final.v syn/port_slack.tcl
 	RESULTS=$(abspath $(@D))/results/asap7/$*/base PORTS='seq.*' SLACKS=$@.part \
 	  WC_LIBS="$(ASAP7_WC_LIBS)" $(PNR_EXE) -no_splash -exit syn/port_slack.tcl >$(@D)/port_slack.log 2>&1 \
 	  || { tail -5 $(@D)/port_slack.log; exit 1; }
 	mv $@.part $@
 
-$(SEQ_WIRING)/join.txt: $(foreach part,$(SEQ_PARTS),$(SYN_BUILD)/pnr/$(part)/port_slack.txt)
-	awk -v reserve=838.8 '$$3 == "none" {next} \
-	  $$2 == "output" {outputs[$$1] = $$3} $$2 == "input" {inputs[$$1] = $$3; far[$$1] = $$4} \
-	  END {worst = 1e9; count = 0; \
-	    for (name in inputs) if (name in outputs) { count++; slack = outputs[name] + inputs[name] - reserve; \
-	      if (far[name] !~ /\//) {print "input " name " runs on to port " far[name]; bad = 1} \
-	      if (slack < worst) {worst = slack; port = name} } \
-	    if (count == 0) {print "no timed path between the halves"; exit 1} \
-	    printf "%-10s joined setup WC %.1f ps at %s, %d bits timed\n", "snk_seq", worst, port, count >"$@.part"; \
-	    exit (bad || worst < 0)}' $^ || { cat $@.part 2>/dev/null; exit 1; }
+$(SEQ_WIRING)/join.txt: $(foreach part,$(SEQ_PARTS),$(SYN_BUILD)/pnr/$(part)/port_slack.txt) syn/seq_join.awk
+	awk -v reserve=838.8 -f syn/seq_join.awk $(filter %.txt,$^) >$@.part || { cat $@.part; exit 1; }
 	mv $@.part $@
 
 # Instances, worst setup and hold slack (ps), unrouted nets and DRC violations
