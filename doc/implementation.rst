@@ -460,16 +460,26 @@ hold margin of 10 ps, and have not been laid out again since.
      - 0
      - 0
      - proved
-   * - snk_seq
-     - 114,014
-     - 359,491
-     - 52.7
-     - 11.3
-     - 829.6
-     - 5.8
+   * - snk_seq_expand
+     - 50,261
+     - 155,030
+     - 46.8
+     - 82.4
+     - 690.8
+     - 28.8
      - 0
      - 0
-     - no answer in 24 minutes
+     - proved from reset
+   * - snk_seq_dispatch
+     - 258,827
+     - 887,992
+     - 314.6
+     - 91.5
+     - 594.7
+     - 24.4
+     - 0
+     - 0
+     - proved from reset
    * - snk_dma
      - 87,336
      - 268,042
@@ -562,35 +572,103 @@ the register and leaves the unit in the same cycle, where the SDC leaves it
 (``spad_rd.req_valid``) for the full build. It is left to the designers, who
 can register the request at the port.
 
-The equivalence check of the sequencer gave no answer within its 24-minute
-budget. It found no partner for 4,356 registers and asked for the reset to be
-named in the job (``rst_n`` at 0), which synthesis took as the reset when it
-chose new state codes. The job for the sequencer now starts both designs from
-two cycles of reset (``UNIT_RESET_snk_seq`` in the Makefile), so the claim is
-equivalence from reset for that unit alone. The other units keep the claim
-without a reset.
+The sequencer is laid out and proved as its two halves, snk_seq_expand and
+snk_seq_dispatch, each as a unit of its own from the same ``syn/config.mk``
+and SDC, because the proof of the whole sequencer gave no answer within
+budgets of 24, 45 and 19 minutes, the last two while it was still reading the
+two designs. The expander synthesizes to 50,261 cells with 8,966 registers and
+the dispatcher to 258,827 cells with 67,109 registers. snk_seq adds no logic
+between them. Its RTL instantiates the two and joins them through
+``snk_seq_if``, which holds signals and modports alone. ``make pnr``
+checks this on a netlist too. It synthesizes snk_seq with both halves as black
+boxes and fails unless the netlist holds the two instances and nothing else,
+with no cell and no assignment (``$(BUILD)/syn/reduced/snk_seq_wiring``). At
+commit 85c30ef it holds the two instances and the 487 nets between them.
 
-The method is tried first on the netlist before layout
-(``$(BUILD)/syn/reduced/<unit>/equivalent``), which takes the same job. On
-the RTL of commit 35b8c00 the reduced sequencer is 277,494 cells with 69,449
-registers, since the dispatcher's queues are now 32 deep. With the reset
-named, its check still gave no answer within 45 minutes. On the loaded build
-machine it got 422 s of CPU time in that while, peaked at 5.5 GB, and ran out
-of time while still reading the two designs, so it compared no point and
-found no difference. Whether naming the reset is enough is therefore still
-open. The sequencer's halves can also be checked as tops of their own
-(``make equivalent-seq-parts``), but the dispatcher alone holds 258,726 of
-the cells and 67,109 of the registers, so the split along the expander and
-the dispatcher does not make the job much smaller. The expander alone
-(49,883 cells, 8,896 registers) is proved equal to its RTL from reset in 9
-minutes (126 s of CPU time, 2.2 GB). The dispatcher alone is proved equal
-to its RTL from reset in 25 minutes (884 s of CPU time, 2.1 GB). Its first
-attempt ran out of its share of time and memory while reading the designs,
-and the check then started again in a leaner way of its own, which is what
-decided. These two proofs cover the halves synthesized as tops of their own,
-not the sequencer's netlist. The same job on the whole sequencer was started
-again after them with a 19-minute budget and again gave no answer. It used
-1,681 s of CPU time and 6.4 GB while still reading the designs.
+Synthesis re-encodes the halves' state machines, so both proofs start the two
+designs from two cycles of reset (``UNIT_RESET_snk_seq_expand`` and
+``UNIT_RESET_snk_seq_dispatch``), and the claim for the sequencer is
+equivalence from reset. The other units keep the claim without a reset.
+``make equivalent-seq-parts`` runs the same two proofs on the netlists before
+layout.
+
+Each half is timed against the SDC's 30% of the period outside every port, so
+a path from a register in one half to a register in the other is allowed 140%
+of the period in all. Several of these paths are combinational on both sides.
+For example, the dispatcher drives ``uop_ready`` from its scoreboard's
+``enter_ready`` and the expander pops its FIFO on it. ``make pnr`` therefore
+joins the halves at WC (``syn/port_slack.tcl`` and ``syn/seq_join.awk``). For
+every bit of ``snk_seq_if`` it adds the setup slack of the output in one half
+to that of the input in the other, and takes back the 838.8 ps that the two
+budgets held in reserve (40% of the period less the 50 ps uncertainty). One
+path crosses twice. The expander's ``flush`` runs through the dispatcher to
+``uop_ready`` and back into the expander, so that sum takes the reserve twice
+and, to stay safe, the expander's worst output slack in place of that of
+``flush``. The join fails on a negative sum, and also if both halves pass an
+input on to an output, which it does not cover. The wire between the halves is
+not counted. Hold needs no join, because an output whose hold is met changes
+no earlier than 30 ps after the clock, later than the 20 ps that the other
+half assumes at its input.
+
+.. list-table:: Paths between the sequencer's halves at WC (ps)
+   :header-rows: 1
+
+   * - Path
+     - Output slack
+     - Through slack
+     - Input slack
+     - Joined slack
+   * - ``prime_we``, expander to dispatcher (worst)
+     - 585.3
+     -
+     - 439.8
+     - 186.3
+   * - ``flush`` to ``uop_ready``, expander to dispatcher and back
+     - 585.3
+     - 494.2
+     - 1,118.0
+     - 519.9
+
+The worst path to the expander's ``prime_we`` starts at the context read
+port (``rd.rsp_valid``), an input of snk_seq, so its sum keeps the SDC's budget
+at that port, as a layout of the whole unit would. The join covers the
+457 bits with a timed path and the path back through the dispatcher, 458 sums
+in all. The other 30 bits are bits of ``uop`` tied to constants.
+
+The sequencer's two rows were laid out on the RTL and constraints of commit
+85c30ef with ``PNR_CORES=2``. The sequencer's sources are unchanged at the
+freeze commit (``rtl-freeze``), which changed only the scratchpad. The run
+times below were taken on the shared build machine under a load of up to 46,
+so they say little about the tools' speed. The proof times are the
+equivalence check alone.
+
+.. list-table:: Run times of the sequencer's halves
+   :header-rows: 1
+
+   * - Step
+     - Wall time
+     - CPU time
+     - Peak memory
+   * - Layout and checks of snk_seq_dispatch
+     - 53 min
+     - 2,129 s
+     - 5.4 GB
+   * - Proof of snk_seq_dispatch after routing
+     - 33 min
+     - 1,751 s
+     - 7.2 GB
+   * - Layout and checks of snk_seq_expand
+     - 6.5 min
+     - 389 s
+     - 1.1 GB
+   * - Proof of snk_seq_expand after routing
+     - 3.0 min
+     - 168 s
+     - 1.6 GB
+
+The dispatcher grows from 258,827 cells to 887,992 instances. The resizer
+inserted 222,684 hold buffers, nearly all in the repairs after clock tree
+synthesis, and the clock tree and the fill and tap cells make up the rest.
 
 The mover has a second clock port, ``clk_dp``, its gated datapath clock. The
 SDC defines it as a clock of the same period when the port exists, and the
