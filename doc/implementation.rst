@@ -602,53 +602,186 @@ Gate level
 
 ``make gate`` runs the reduced build's synthesized netlists in the simulator
 with the PDK's cell models and timing checks off. It is a release target and
-runs outside CI. It has two parts.
+runs outside CI. Every netlist starts from unknown values. The target has
+three parts.
 
-* ``make gate-xstart`` runs the power controller's netlist alone from unknown
-  values, with random known inputs, and fails if any output is unknown in
-  the 2,000 cycles after a 32-cycle reset.
+* ``make gate-xstart`` runs each of the nine units' netlists alone, with
+  random known inputs (see below).
 * ``make gate-top-regs`` runs the top-level register test (row top-red-regs)
-  with all nine units' netlists in place of their RTL. The top level, its
-  clock gates and the QREQn synchronizer stay RTL, and the macros take the
-  models in ``dv/gate/fakeram7_models.sv``, which give read data only in the
-  cycle after a read, as the RAM wrapper's own model does.
+  with all nine units' netlists in place of their RTL.
+* ``make gate-top-rotsum`` runs the first job of the rotation sum test (row
+  top-red-rotsum) the same way. The job is a rotation sum at N = 2^12 on 5
+  limbs with dnum 2, so digits of 3 and 2 limbs, and four hoisted rotations
+  (by 0, by slots minus 1, a conjugation and one drawn from the seed) into
+  two outputs. Both outputs are compared with the model bit for bit, as in
+  the RTL row.
 
-The rotation sum (row top-red-rotsum) runs the same way as
-``make gate-top-rotsum``, outside ``make gate``, because it did not finish in
-the time it was given (see the table below).
+The plusarg ``+ROTSUM_JOBS=1`` leaves out the row's other two jobs, which
+would take hours more on the netlists. They draw their random values after
+the first job, so the first job has the same inputs and expected outputs as
+in the RTL row. Its timing moves by a few cycles, because the ring holds
+fewer entries behind it. On the RTL of the freeze commit its record counts
+580,797 cycles alone and 580,789 with the other two behind it.
 
-``dv/gate/wrap_netlist.py`` puts each netlist behind its unit's RTL header, so
-the interfaces of the top level connect unchanged. Every netlist starts from
-unknown values, and the wrapper fails the run if a control output (a valid,
-ready, flush, busy, clock enable, bank sleep or power-state bit) is unknown
-at any clock edge after the unit's first edge out of reset. Payload such as
-addresses, data and error codes is not checked, because it is only read with
-its valid.
+In the two top-level runs the top level, its clock gates and the QREQn
+synchronizer stay RTL, and the macros take the models in
+``dv/gate/fakeram7_models.sv``, which give read data only in the cycle after
+a read, as the RAM wrapper's own model does. ``dv/gate/wrap_netlist.py`` puts
+each netlist behind its unit's RTL header, so the interfaces of the top level
+connect unchanged. The wrapper fails the run if a control output is unknown
+at any clock edge after the unit's first edge out of reset. A control output
+is one whose name ends in valid, ready, flush, busy, abort, running, irq,
+qaccept_n, qdeny, qactive, clk_en, sleep, awake, work, live, wanted, active
+or quiescent. Payload such as addresses, data, tags and error codes is not
+checked, because it is only read with its valid.
 
 The cell models have no delays, and the clock gates are RTL, so a gated clock
 rises a delta cycle after ``clk``. To keep a unit on a gated clock from
 sampling a value that a unit on ``clk`` changed at the same edge, the wrapper
 delays every output by 1 ps. The top level's own timescale is set to 1 ns
-with 1 ps precision for this run.
+with 1 ps precision for these runs.
 
 The wrapper's check was tried on a copy of the scratchpad's wrapper whose
 reset input was tied off. The run then failed with 8,313 unknown control
 outputs (the scratchpad's own, and the mover's that follow them), while the
 testbench alone still printed its pass line.
 
+Units alone
+~~~~~~~~~~~
+
+The register test leaves most of the engine idle. The power controller
+keeps every clock enable low after reset, so the NTT unit, the lanes, the
+automorphism unit, the converter and the mover's datapath get no clock edge
+after reset, and their control outputs are checked only at their reset
+values. The rotation sum moves nearly every unit, but only along the one
+path that its job takes. We therefore also run each unit's netlist alone.
+
+The wrapper script writes a testbench for each unit from its netlist's
+ports. It draws every input but the clocks and ``rst_n`` at random on every
+cycle, holds reset for 32 cycles, and then checks the same control outputs
+as the wrapper half a cycle after each of 2,000 clock edges. Before the first
+edge at least one output must be unknown, or the netlist did not start from
+X and the run fails. The mover's ``clk_dp`` runs ungated, on ``clk``. A
+copy of the command unit's testbench in which reset was never asserted
+failed in every cycle.
+
+A reply (a ``rsp_valid``, or ``retire_valid`` on a micro-op port) is drawn
+only while the unit has a request that has not been answered. Without that
+rule the lanes and the converter went unknown about 28 cycles after reset,
+because a reply to nothing reads the head of an empty request queue, whose
+storage has no reset. No unit of the engine sends such a reply. All other
+inputs follow no protocol, so a unit alone only reaches the states that
+random traffic can reach. The sequencer, for example, never issues a
+micro-op there.
+
+Every run prints the checked outputs that it never drove high. The table
+lists them for the runs at the freeze commit. Note that ``qaccept_n`` is
+active low.
+
+.. list-table:: Checked control outputs never driven high
+   :header-rows: 1
+   :widths: 10 8 28 28 26
+
+   * - Unit
+     - Checked
+     - ``gate-top-regs``
+     - ``gate-xstart``
+     - ``gate-top-rotsum``
+   * - snk_cmd
+     - 12
+     - irq, ring_rd.req_valid, rec_wr.req_valid, job.valid, job.abort
+     - irq, ring_rd.req_valid, rec_wr.req_valid, job.valid, job.abort
+     - job.abort
+   * - snk_seq
+     - 18
+     - all but job.ready
+     - the five uop valids and flushes, pwr.unit_work, pwr.bank_live,
+       pwr.bank_wanted
+     - the five uop flushes
+   * - snk_dma
+     - 20
+     - m_axi_awvalid, m_axi_wvalid, m_axi_arvalid, the replies on ring_rd,
+       ctx_rd, rec_wr, load_uop and store_uop, load_uop.busy,
+       store_uop.busy, spad_wr.req_valid, spad_rd.req_valid
+     - m_axi_awvalid, m_axi_wvalid, m_axi_arvalid, ring_rd.rsp_valid,
+       ctx_rd.req_ready, ctx_rd.rsp_valid, rec_wr.req_ready,
+       rec_wr.rsp_valid, spad_wr.req_valid
+     - none
+   * - snk_spad
+     - 13
+     - the four rsp_valid
+     - none
+     - none
+   * - snk_ntt
+     - 5
+     - all
+     - spad_rd.req_valid, spad_wr.req_valid
+     - none
+   * - snk_lanes
+     - 5
+     - all
+     - uop.retire_valid
+     - none
+   * - snk_auto
+     - 3
+     - all
+     - none
+     - none
+   * - snk_bconv
+     - 5
+     - all
+     - uop.retire_valid
+     - none
+   * - snk_pwr
+     - 6
+     - qdeny, pwr.clk_en, pwr.quiescent
+     - pwr.quiescent
+     - qdeny, pwr.quiescent
+
+Results
+~~~~~~~
+
+The runs below took the nine netlists synthesized from the RTL of the freeze
+commit ee6722a. Only the scratchpad's sources changed at the freeze, and
+every unit was synthesized again there. ``make gate`` ran whole at commit
+fdf69f7, whose RTL is that of ee6722a. CPU time is user and system time
+together, and memory is the simulator's peak resident size. The figures of
+``make gate-xstart`` are sums over its nine runs, and its peak is the largest
+of them (the sequencer).
+
 .. list-table::
    :header-rows: 1
+   :widths: 22 42 12 12 12
 
    * - Target
-     - Result on the RTL of commit 35b8c00
-     - Wall time, peak memory
+     - Result
+     - Wall time
+     - CPU time
+     - Peak memory
    * - ``make gate-xstart``
-     - passed
-     - about 1 s
+     - passed, all nine units
+     - 53 s
+     - 41 s
+     - 0.56 GB
    * - ``make gate-top-regs``
-     - passed, every control output of the nine units known after reset
-     - 38 s, 1.2 GB
+     - passed
+     - 21 s
+     - 17 s
+     - 1.18 GB
    * - ``make gate-top-rotsum``
-     - stopped unfinished: the first of its three jobs completed with both
-       outputs equal to the model at 1,157 us of simulated time
-     - over 41 min (26 min of CPU time on the loaded machine), 1.4 GB
+     - passed, both outputs equal to the model, record after 580,797 cycles
+       at 1,163,995 ns as in the RTL run of the same job
+     - 33 min
+     - 27 min
+     - 1.54 GB
+   * - ``make gate``
+     - passed
+     - 35 min
+     - 28 min
+     - 1.54 GB
+
+The build machine was loaded about four times over during these runs, so
+the wall times are long against the CPU times. On the RTL of commit 85c30ef,
+before the freeze, the same one-job rotation sum passed in 59 minutes of wall
+time (31 minutes of CPU time, 1.80 GB), with its record after 577,334 cycles
+as in the RTL row.

@@ -84,10 +84,6 @@ Targets
 Not built yet
 -------------
 
-* The rotation sum on the units' netlists (``make gate-top-rotsum``) has not
-  run to its end. It was stopped after 41 minutes on the loaded build machine,
-  with the first of its three jobs complete and equal to the model, so
-  ``make gate`` runs the register test alone.
 * Release 1.0 is not stated: the layout rows are not all on the current
   RTL, ``make synth`` has not completed end to end, the sequencer's routed
   netlist is unproved and the scratchpad's grant path is not yet timed
@@ -205,3 +201,9 @@ Weaknesses
   loaded one, against the test runner's limit of 900 s.
 * The scratchpad's 128-way read return fits the period on a full-size
   floorplan only if its multiplexer is placed as a tree along the banks.
+* ``make gate`` simulates the synthesized netlists, not the routed ones, with
+  cell models that have no delays, and checks no unknown payload. Its
+  rotation sum is one job of the top-red-rotsum row on one seed. A unit's
+  netlist alone takes random inputs that follow no protocol beyond replies
+  to its own requests, so it reaches only shallow states (the sequencer
+  issues no micro-op there).
