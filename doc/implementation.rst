@@ -744,7 +744,7 @@ Results
 The runs below took the nine netlists synthesized from the RTL of the freeze
 commit ee6722a. Only the scratchpad's sources changed at the freeze, and
 every unit was synthesized again there. ``make gate`` ran whole at commit
-fdf69f7, whose RTL is that of ee6722a. CPU time is user and system time
+2d9a8e4, whose RTL is that of ee6722a. CPU time is user and system time
 together, and memory is the simulator's peak resident size. The figures of
 ``make gate-xstart`` are sums over its nine runs, and its peak is the largest
 of them (the sequencer).
@@ -760,28 +760,29 @@ of them (the sequencer).
      - Peak memory
    * - ``make gate-xstart``
      - passed, all nine units
-     - 53 s
-     - 41 s
-     - 0.56 GB
+     - 33 s
+     - 38 s
+     - 0.68 GB
    * - ``make gate-top-regs``
      - passed
-     - 21 s
      - 17 s
-     - 1.18 GB
+     - 16 s
+     - 1.21 GB
    * - ``make gate-top-rotsum``
      - passed, both outputs equal to the model, record after 580,797 cycles
        at 1,163,995 ns as in the RTL run of the same job
-     - 33 min
-     - 27 min
-     - 1.54 GB
+     - 29 min
+     - 29 min
+     - 1.61 GB
    * - ``make gate``
      - passed
-     - 35 min
-     - 28 min
-     - 1.54 GB
+     - 30 min
+     - 30 min
+     - 1.61 GB
 
-The build machine was loaded about four times over during these runs, so
-the wall times are long against the CPU times. On the RTL of commit 85c30ef,
-before the freeze, the same one-job rotation sum passed in 59 minutes of wall
-time (31 minutes of CPU time, 1.80 GB), with its record after 577,334 cycles
-as in the RTL row.
+An earlier run of the whole target at commit fdf69f7, on the same netlists
+and a build machine loaded about four times over, passed in 35 minutes of
+wall time and 28 minutes of CPU time. On the RTL of commit 85c30ef, before
+the freeze, the one-job rotation sum passed in 59 minutes of wall time (31
+minutes of CPU time, 1.80 GB), with its record after 577,334 cycles as in
+the RTL row.
