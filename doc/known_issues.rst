@@ -90,10 +90,6 @@ Targets
 Not built yet
 -------------
 
-* The rotation sum on the units' netlists (``make gate-top-rotsum``) has not
-  run to its end. It was stopped after 41 minutes on the loaded build machine,
-  with the first of its three jobs complete and equal to the model, so
-  ``make gate`` runs the register test alone.
 * Release 1.0 is not stated: the layout rows are not all on the current
   RTL, ``make synth`` has not completed end to end and the scratchpad's grant
   path is not yet timed after its register stage.
@@ -239,3 +235,9 @@ Weaknesses
   state. The microarchitecture document counts a pending or issuing
   micro-op as an access waiting, which the interface document does not
   say.
+* ``make gate`` simulates the synthesized netlists, not the routed ones, with
+  cell models that have no delays, and checks no unknown payload. Its
+  rotation sum is one job of the top-red-rotsum row on one seed. A unit's
+  netlist alone takes random inputs that follow no protocol beyond replies
+  to its own requests, so it reaches only shallow states (the sequencer
+  issues no micro-op there).
