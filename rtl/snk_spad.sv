@@ -214,26 +214,11 @@ module snk_spad
     end
   end
 
-  // Write crossbar. Each launched writer ORs its halves into the half-banks
-  // they name. Indexing by target, rather than letting every bank scan every
-  // writer, is the same logic in synthesis and far less code in Verilator.
-  localparam int unsigned Targets = 2 ** TargetW;
+  // Write rows go out to every bank, which picks its halves in its slot
+  // select. Read ports launch no data.
+  logic [Ports-1:0][RowW-1:0] launch_row;
 
-  logic [HalfW-1:0] half_write_data[Targets];
-
-  always_comb begin
-    for (int t = 0; t < Targets; t++) begin
-      half_write_data[t] = '0;
-    end
-    for (int w = 0; w < WritePorts; w++) begin
-      for (int s = 0; s < 2; s++) begin
-        if (launch_valid[ReadPorts+w]) begin
-          half_write_data[launch_target[ReadPorts+w][s]] =
-              half_write_data[launch_target[ReadPorts+w][s]] | launch_data[w][s*HalfW+:HalfW];
-        end
-      end
-    end
-  end
+  assign launch_row = {launch_data, {ReadPorts{RowW'(0)}}};
 
   // Banks; half_access is observed by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -256,7 +241,7 @@ module snk_spad
         .launch_valid (launch_valid),
         .launch_target(launch_target),
         .launch_addr  (launch_addr),
-        .write_data   ({half_write_data[2*b+1], half_write_data[2*b]}),
+        .launch_data  (launch_row),
         .sleep        (pwr.bank_sleep[b]),
         .ready        (bank_ready[b]),
         .half_access  (half_access[b]),

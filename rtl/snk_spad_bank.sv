@@ -12,6 +12,7 @@ module snk_spad_bank
     parameter logic [PORTS-1:0] PORT_WRITE = '0,
     parameter int unsigned BANK_INDEX = 0,
     localparam int unsigned HalfW = LANES / 2 * CoeffW,
+    localparam int unsigned RowW = LANES * CoeffW,
     localparam int unsigned RowBits = clog2_min1(BANK_ROWS),
     localparam int unsigned BankBits = clog2_min1(BANKS),
     localparam int unsigned TargetW = BankBits + 1
@@ -19,10 +20,10 @@ module snk_spad_bank
     input logic clk,
     input logic rst_n,
 
-    input logic [PORTS-1:0]                         launch_valid,
-    input logic [PORTS-1:0][      1:0][TargetW-1:0] launch_target,
-    input logic [PORTS-1:0][      1:0][RowBits-1:0] launch_addr,
-    input logic [      1:0][HalfW-1:0]              write_data,
+    input logic [PORTS-1:0]                        launch_valid,
+    input logic [PORTS-1:0][     1:0][TargetW-1:0] launch_target,
+    input logic [PORTS-1:0][     1:0][RowBits-1:0] launch_addr,
+    input logic [PORTS-1:0][RowW-1:0]              launch_data,
 
     input  logic                  sleep,
     output logic                  ready,
@@ -58,21 +59,28 @@ module snk_spad_bank
   for (genvar hb = 0; hb < 2; hb++) begin : g_half
     localparam logic [TargetW-1:0] Self = {BankBits'(BANK_INDEX), 1'(hb)};
 
-    // Slot select
+    // Slot select. At most one launched slot names this half, so the fields
+    // are ORed rather than picked by priority, which keeps the write data to
+    // one AND-OR level after the compare, here at the bank.
     logic               hit;
     logic               hit_write;
     logic [RowBits-1:0] hit_addr;
+    logic [  HalfW-1:0] hit_data;
 
     always_comb begin
       hit       = 1'b0;
       hit_write = 1'b0;
       hit_addr  = '0;
+      hit_data  = '0;
       for (int i = 0; i < PORTS; i++) begin
         for (int s = 0; s < 2; s++) begin
           if (launch_valid[i] && launch_target[i][s] == Self) begin
             hit       = 1'b1;
-            hit_write = PORT_WRITE[i];
+            hit_write = hit_write | PORT_WRITE[i];
             hit_addr  = hit_addr | launch_addr[i][s];
+            if (PORT_WRITE[i]) begin
+              hit_data = hit_data | launch_data[i][s*HalfW+:HalfW];
+            end
           end
         end
       end
@@ -101,7 +109,7 @@ module snk_spad_bank
     always_ff @(posedge clk) begin
       if (hit) begin
         addr_q <= hit_addr;
-        data_q <= write_data[hb];
+        data_q <= hit_data;
       end
     end
 
