@@ -12,6 +12,8 @@ TOOL_VERSIONS = poppy --version; gatesyn --version; eqcheck --version; laypnr -v
 SYNTH_THREADS ?= 4
 SYNTH_DEFINES := SNK_ASAP7_MACROS SNK_ASAP7_CELLS
 SYNTH_CMD = gatesyn tools/synth.tcl
+# Estimated setup slack, CPU time and peak memory of a run, from its log
+SYNTH_FIGURES = awk -f tools/synth_figures.awk
 
 # Layout: the stock OpenROAD-flow-scripts with laypnr in place of openroad
 PNR_EXE = $(or $(shell command -v laypnr),$(error laypnr is not on PATH))

@@ -1,0 +1,27 @@
+# Estimated setup slack (ps), CPU time (s) and peak memory (MB) from a gatesyn log
+
+/\[FLOW-040\]/ {
+  if (match($0, /is met with -?[0-9.]+ ps/)) {
+    split(substr($0, RSTART, RLENGTH), words, " ")
+    slack = words[4]
+  } else if (match($0, /is missed by [0-9.]+ ps/)) {
+    split(substr($0, RSTART, RLENGTH), words, " ")
+    slack = -words[4]
+  }
+}
+
+/^cpu [0-9.]+ s$/ {
+  cpu = $2
+}
+
+/^peak memory [0-9]+ MB$/ {
+  memory = $3
+}
+
+END {
+  if (slack == "" || cpu == "" || memory == "") {
+    print FILENAME ": no FLOW-040 slack, cpu or peak memory line" > "/dev/stderr"
+    exit 1
+  }
+  print slack, cpu, memory
+}
