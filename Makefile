@@ -95,6 +95,7 @@ $(SYN_BUILD)/$(1)/$(2)/$(2).v: $(SYNTH_SOURCES)
 $(SYN_BUILD)/$(1)/$(2)/timing.txt: $(SYN_BUILD)/$(1)/$(2)/$(2).v syn/report_timing.tcl
 	TOP=$(2) NETLIST=$$< SDC=syn/snk_top.sdc SUMMARY=$$@.part WC_LIBS="$$(ASAP7_WC_LIBS)" \
 	  BC_LIBS="$$(ASAP7_BC_LIBS)" sta -no_splash -exit syn/report_timing.tcl >$$(@D)/timing.log 2>&1
+	$$(SYNTH_FIGURES) $$(@D)/synth.log >$$(@D)/figures.txt
 	mv $$@.part $$@
 endef
 $(foreach build,$(TOPS),$(foreach unit,$(UNITS),$(eval $(call synth_unit,$(build),$(unit)))))
@@ -119,6 +120,12 @@ PART_GOAL_snk_spad_bank_fast := speed
 PART_TOP_snk_spad_arb_fast := snk_spad_arb
 PART_GOAL_snk_spad_arb_fast := speed
 
+# The timer refuses a black box written with its parameters, and would know
+# nothing of its timing. So the crossbar's banks lose their parameters in a
+# copy of the netlist, and each is timed as the bank row's Liberty model.
+PART_BOX_MODEL_snk_spad_xbar := snk_spad_bank
+part_model = $(SYN_BUILD)/full/$(1)/model
+
 define synth_part
 $(SYN_BUILD)/full/$(1)/$(PART_TOP_$(1)).v: $(SYNTH_SOURCES)
 	mkdir -p $$(@D)
@@ -127,9 +134,21 @@ $(SYN_BUILD)/full/$(1)/$(PART_TOP_$(1)).v: $(SYNTH_SOURCES)
 	  $$(SYNTH_CMD) $(PART_TOP_$(1)) $$(RTL_full) syn/snk_top.sdc $$(@D) $$(SYNTH_THREADS) "$$(SYNTH_DEFINES)" \
 	  $$(ASAP7_WC_LIBS) >$$(@D)/synth.log 2>&1 || { tail -20 $$(@D)/synth.log; exit 1; }
 
-$(SYN_BUILD)/full/$(1)/timing.txt: $(SYN_BUILD)/full/$(1)/$(PART_TOP_$(1)).v syn/report_timing.tcl
-	TOP=$(PART_TOP_$(1)) NAME=$(1) NETLIST=$$< SDC=syn/snk_top.sdc SUMMARY=$$@.part WC_LIBS="$$(ASAP7_WC_LIBS)" \
-	  BC_LIBS="$$(ASAP7_BC_LIBS)" sta -no_splash -exit syn/report_timing.tcl >$$(@D)/timing.log 2>&1
+$(call part_model,$(1))_WC.lib $(call part_model,$(1))_BC.lib &: $(SYN_BUILD)/full/$(1)/$(PART_TOP_$(1)).v \
+  syn/timing_model.tcl
+	TOP=$(PART_TOP_$(1)) NETLIST=$$< SDC=syn/snk_top.sdc MODEL=$(call part_model,$(1)) \
+	  WC_LIBS="$$(ASAP7_WC_LIBS)" BC_LIBS="$$(ASAP7_BC_LIBS)" \
+	  sta -no_splash -exit syn/timing_model.tcl >$$(@D)/model.log 2>&1 || { tail -5 $$(@D)/model.log; exit 1; }
+
+$(SYN_BUILD)/full/$(1)/timing.txt: $(SYN_BUILD)/full/$(1)/$(PART_TOP_$(1)).v syn/report_timing.tcl \
+  $(if $(PART_BOX_MODEL_$(1)),$(call part_model,$(PART_BOX_MODEL_$(1)))_WC.lib)
+	$(if $(PART_BOX_MODEL_$(1)),sed -E 's/^( *$(PART_TOP_$(PART_BOX_MODEL_$(1)))) #\(.*\) /\1 /' $$< >$$(@D)/timed.v)
+	TOP=$(PART_TOP_$(1)) NAME=$(1) NETLIST=$(if $(PART_BOX_MODEL_$(1)),$$(@D)/timed.v,$$<) SDC=syn/snk_top.sdc \
+	  SUMMARY=$$@.part \
+	  WC_LIBS="$$(ASAP7_WC_LIBS) $(if $(PART_BOX_MODEL_$(1)),$(call part_model,$(PART_BOX_MODEL_$(1)))_WC.lib)" \
+	  BC_LIBS="$$(ASAP7_BC_LIBS) $(if $(PART_BOX_MODEL_$(1)),$(call part_model,$(PART_BOX_MODEL_$(1)))_BC.lib)" \
+	  sta -no_splash -exit syn/report_timing.tcl >$$(@D)/timing.log 2>&1 || { tail -5 $$(@D)/timing.log; exit 1; }
+	$$(SYNTH_FIGURES) $$(@D)/synth.log >$$(@D)/figures.txt
 	mv $$@.part $$@
 endef
 $(foreach part,$(SPAD_PARTS) $(SPAD_JOIN_PARTS),$(eval $(call synth_part,$(part))))
@@ -138,10 +157,18 @@ $(foreach part,$(SPAD_PARTS) $(SPAD_JOIN_PARTS),$(eval $(call synth_part,$(part)
 synth-spad-join: $(foreach part,$(SPAD_JOIN_PARTS),$(SYN_BUILD)/full/$(part)/timing.txt)
 	cat $^
 
-# Cells, macros and worst setup and hold slack (ps) of each unit before layout
+# Cells, macros, setup slack by the synthesis estimate, worst setup and hold
+# slack in the timer (ps), and the CPU time (s) and peak memory (MB) of
+# synthesis, one row per unit or part before layout
 SYNTH_FULL := $(filter-out snk_spad,$(UNITS)) $(SPAD_PARTS)
+SYNTH_ROW := "%-14s %8s %6s %9s %9s %8s %9s %8s %8s %8s\n"
+
 synth: $(foreach unit,$(SYNTH_FULL),$(SYN_BUILD)/full/$(unit)/timing.txt)
-	cat $^ | tee $(SYN_BUILD)/full/summary.txt
+	{ printf $(SYNTH_ROW) unit cells macros estimate setup_wc hold_wc setup_bc hold_bc cpu_s memory_mb; \
+	  for unit in $(SYNTH_FULL); do \
+	    cat $(SYN_BUILD)/full/$$unit/timing.txt $(SYN_BUILD)/full/$$unit/figures.txt | tr '\n' ' '; echo; \
+	  done | awk '{printf $(SYNTH_ROW), $$1, $$3, $$4, $$13, $$5, $$6, $$11, $$12, $$14, $$15}'; } \
+	  | tee $(SYN_BUILD)/full/summary.txt
 
 # Layout of the reduced build unit by unit: every net routed, no router DRC
 # violation, no negative setup or hold slack at WC and BC, and the routed

@@ -10,7 +10,7 @@ foreach corner {WC BC} {
 }
 
 read_verilog $::env(NETLIST)
-link_design $::env(TOP)
+link_design -no_black_boxes $::env(TOP)
 read_sdc $::env(SDC)
 
 set cells [llength [get_cells *]]
