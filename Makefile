@@ -120,19 +120,20 @@ PART_GOAL_snk_spad_bank_fast := speed
 PART_TOP_snk_spad_arb_fast := snk_spad_arb
 PART_GOAL_snk_spad_arb_fast := speed
 
-# The timer refuses a black box written with its parameters, and would know
-# nothing of its timing. So the crossbar's banks lose their parameters in a
-# copy of the netlist, and each is timed as the bank row's Liberty model.
+# The crossbar is synthesized and timed with every bank as the Liberty model of
+# the bank row's netlist. Synthesis then sees the bank's own pin timing rather
+# than a guess, and writes the banks as cells that the timer can read.
 PART_BOX_MODEL_snk_spad_xbar := snk_spad_bank
 part_model = $(SYN_BUILD)/full/$(1)/model
+box_libs = $(if $(PART_BOX_MODEL_$(1)),$(call part_model,$(PART_BOX_MODEL_$(1)))_$(2).lib)
 
 define synth_part
-$(SYN_BUILD)/full/$(1)/$(PART_TOP_$(1)).v: $(SYNTH_SOURCES)
+$(SYN_BUILD)/full/$(1)/$(PART_TOP_$(1)).v: $(SYNTH_SOURCES) $(call box_libs,$(1),WC)
 	mkdir -p $$(@D)
 	SYNTH_PARAMETERS="$(PART_PARAMETERS_$(1))" SYNTH_BLACKBOXES="$(PART_BLACKBOXES_$(1))" \
 	  SYNTH_GOAL=$(or $(PART_GOAL_$(1)),balanced) \
 	  $$(SYNTH_CMD) $(PART_TOP_$(1)) $$(RTL_full) syn/snk_top.sdc $$(@D) $$(SYNTH_THREADS) "$$(SYNTH_DEFINES)" \
-	  $$(ASAP7_WC_LIBS) >$$(@D)/synth.log 2>&1 || { tail -20 $$(@D)/synth.log; exit 1; }
+	  $$(ASAP7_WC_LIBS) $(call box_libs,$(1),WC) >$$(@D)/synth.log 2>&1 || { tail -20 $$(@D)/synth.log; exit 1; }
 
 $(call part_model,$(1))_WC.lib $(call part_model,$(1))_BC.lib &: $(SYN_BUILD)/full/$(1)/$(PART_TOP_$(1)).v \
   syn/timing_model.tcl
@@ -141,21 +142,34 @@ $(call part_model,$(1))_WC.lib $(call part_model,$(1))_BC.lib &: $(SYN_BUILD)/fu
 	  sta -no_splash -exit syn/timing_model.tcl >$$(@D)/model.log 2>&1 || { tail -5 $$(@D)/model.log; exit 1; }
 
 $(SYN_BUILD)/full/$(1)/timing.txt: $(SYN_BUILD)/full/$(1)/$(PART_TOP_$(1)).v syn/report_timing.tcl \
-  $(if $(PART_BOX_MODEL_$(1)),$(call part_model,$(PART_BOX_MODEL_$(1)))_WC.lib)
-	$(if $(PART_BOX_MODEL_$(1)),sed -E 's/^( *$(PART_TOP_$(PART_BOX_MODEL_$(1)))) #\(.*\) /\1 /' $$< >$$(@D)/timed.v)
-	TOP=$(PART_TOP_$(1)) NAME=$(1) NETLIST=$(if $(PART_BOX_MODEL_$(1)),$$(@D)/timed.v,$$<) SDC=syn/snk_top.sdc \
-	  SUMMARY=$$@.part \
-	  WC_LIBS="$$(ASAP7_WC_LIBS) $(if $(PART_BOX_MODEL_$(1)),$(call part_model,$(PART_BOX_MODEL_$(1)))_WC.lib)" \
-	  BC_LIBS="$$(ASAP7_BC_LIBS) $(if $(PART_BOX_MODEL_$(1)),$(call part_model,$(PART_BOX_MODEL_$(1)))_BC.lib)" \
+  $(call box_libs,$(1),BC)
+	TOP=$(PART_TOP_$(1)) NAME=$(1) NETLIST=$$< SDC=syn/snk_top.sdc SUMMARY=$$@.part \
+	  WC_LIBS="$$(ASAP7_WC_LIBS) $(call box_libs,$(1),WC)" BC_LIBS="$$(ASAP7_BC_LIBS) $(call box_libs,$(1),BC)" \
 	  sta -no_splash -exit syn/report_timing.tcl >$$(@D)/timing.log 2>&1 || { tail -5 $$(@D)/timing.log; exit 1; }
 	$$(SYNTH_FIGURES) $$(@D)/synth.log >$$(@D)/figures.txt
 	mv $$@.part $$@
 endef
 $(foreach part,$(SPAD_PARTS) $(SPAD_JOIN_PARTS),$(eval $(call synth_part,$(part))))
 
+# Delays of the grant path's segments inside each part, for the budget of the
+# joined path: the speed builds for the arbiter and the slot select, and the
+# crossbar with its bank models for the paths through the launch registers
+SPAD_JOIN_ROWS := snk_spad_port snk_spad_arb_fast snk_spad_bank_fast snk_spad_xbar
+
+define spad_join
+$(SYN_BUILD)/full/$(1)/join.txt: $(SYN_BUILD)/full/$(1)/$(PART_TOP_$(1)).v syn/spad_join.tcl \
+  $(call box_libs,$(1),WC)
+	TOP=$(PART_TOP_$(1)) NAME=$(1) NETLIST=$$< SDC=syn/snk_top.sdc SUMMARY=$$@.part \
+	  WC_LIBS="$$(ASAP7_WC_LIBS) $(call box_libs,$(1),WC)" \
+	  sta -no_splash -exit syn/spad_join.tcl >$$(@D)/join.log 2>&1 || { tail -5 $$(@D)/join.log; exit 1; }
+	mv $$@.part $$@
+endef
+$(foreach part,$(SPAD_JOIN_ROWS),$(eval $(call spad_join,$(part))))
+
 .PHONY: synth-spad-join
-synth-spad-join: $(foreach part,$(SPAD_JOIN_PARTS),$(SYN_BUILD)/full/$(part)/timing.txt)
-	cat $^
+synth-spad-join: $(foreach part,$(SPAD_JOIN_PARTS),$(SYN_BUILD)/full/$(part)/timing.txt) \
+  $(foreach part,$(SPAD_JOIN_ROWS),$(SYN_BUILD)/full/$(part)/join.txt)
+	cat $^ | tee $(SYN_BUILD)/full/join.txt
 
 # Cells, macros, setup slack by the synthesis estimate, worst setup and hold
 # slack in the timer (ps), and the CPU time (s) and peak memory (MB) of
