@@ -10,7 +10,7 @@
   } else if (match($0, /period comes to [0-9.]+ ps under a clock of [0-9.]+ ps/)) {
     # A speed build finds its own period; the slack is taken at the SDC's clock
     split(substr($0, RSTART, RLENGTH), words, " ")
-    slack = words[9] - words[4]
+    slack = words[10] - words[4]
   }
 }
 
