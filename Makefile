@@ -120,20 +120,22 @@ PART_GOAL_snk_spad_bank_fast := speed
 PART_TOP_snk_spad_arb_fast := snk_spad_arb
 PART_GOAL_snk_spad_arb_fast := speed
 
-# The crossbar is synthesized and timed with every bank as the Liberty model of
-# the bank row's netlist. Synthesis then sees the bank's own pin timing rather
-# than a guess, and writes the banks as cells that the timer can read.
+# The timer reads the crossbar's banks as the Liberty model of the bank row's
+# netlist. Synthesis writes each bank as a black box with its parameters, which
+# the timer refuses, so they are dropped in a copy of the netlist. Synthesis
+# against the model itself was stopped by the machine running out of memory.
 PART_BOX_MODEL_snk_spad_xbar := snk_spad_bank
 part_model = $(SYN_BUILD)/full/$(1)/model
 box_libs = $(if $(PART_BOX_MODEL_$(1)),$(call part_model,$(PART_BOX_MODEL_$(1)))_$(2).lib)
+timed_netlist = $(SYN_BUILD)/full/$(1)/$(if $(PART_BOX_MODEL_$(1)),timed,$(PART_TOP_$(1))).v
 
 define synth_part
-$(SYN_BUILD)/full/$(1)/$(PART_TOP_$(1)).v: $(SYNTH_SOURCES) $(call box_libs,$(1),WC)
+$(SYN_BUILD)/full/$(1)/$(PART_TOP_$(1)).v: $(SYNTH_SOURCES)
 	mkdir -p $$(@D)
 	SYNTH_PARAMETERS="$(PART_PARAMETERS_$(1))" SYNTH_BLACKBOXES="$(PART_BLACKBOXES_$(1))" \
 	  SYNTH_GOAL=$(or $(PART_GOAL_$(1)),balanced) \
 	  $$(SYNTH_CMD) $(PART_TOP_$(1)) $$(RTL_full) syn/snk_top.sdc $$(@D) $$(SYNTH_THREADS) "$$(SYNTH_DEFINES)" \
-	  $$(ASAP7_WC_LIBS) $(call box_libs,$(1),WC) >$$(@D)/synth.log 2>&1 || { tail -20 $$(@D)/synth.log; exit 1; }
+	  $$(ASAP7_WC_LIBS) >$$(@D)/synth.log 2>&1 || { tail -20 $$(@D)/synth.log; exit 1; }
 
 $(call part_model,$(1))_WC.lib $(call part_model,$(1))_BC.lib &: $(SYN_BUILD)/full/$(1)/$(PART_TOP_$(1)).v \
   syn/timing_model.tcl
@@ -141,7 +143,10 @@ $(call part_model,$(1))_WC.lib $(call part_model,$(1))_BC.lib &: $(SYN_BUILD)/fu
 	  WC_LIBS="$$(ASAP7_WC_LIBS)" BC_LIBS="$$(ASAP7_BC_LIBS)" \
 	  sta -no_splash -exit syn/timing_model.tcl >$$(@D)/model.log 2>&1 || { tail -5 $$(@D)/model.log; exit 1; }
 
-$(SYN_BUILD)/full/$(1)/timing.txt: $(SYN_BUILD)/full/$(1)/$(PART_TOP_$(1)).v syn/report_timing.tcl \
+$(SYN_BUILD)/full/$(1)/timed.v: $(SYN_BUILD)/full/$(1)/$(PART_TOP_$(1)).v
+	sed -E 's/^( *$(PART_TOP_$(PART_BOX_MODEL_$(1)))) #\(.*\) /\1 /' $$< >$$@
+
+$(SYN_BUILD)/full/$(1)/timing.txt: $(call timed_netlist,$(1)) syn/report_timing.tcl $(call box_libs,$(1),WC) \
   $(call box_libs,$(1),BC)
 	TOP=$(PART_TOP_$(1)) NAME=$(1) NETLIST=$$< SDC=syn/snk_top.sdc SUMMARY=$$@.part \
 	  WC_LIBS="$$(ASAP7_WC_LIBS) $(call box_libs,$(1),WC)" BC_LIBS="$$(ASAP7_BC_LIBS) $(call box_libs,$(1),BC)" \
@@ -157,8 +162,7 @@ $(foreach part,$(SPAD_PARTS) $(SPAD_JOIN_PARTS),$(eval $(call synth_part,$(part)
 SPAD_JOIN_ROWS := snk_spad_port snk_spad_arb_fast snk_spad_bank_fast snk_spad_xbar
 
 define spad_join
-$(SYN_BUILD)/full/$(1)/join.txt: $(SYN_BUILD)/full/$(1)/$(PART_TOP_$(1)).v syn/spad_join.tcl \
-  $(call box_libs,$(1),WC)
+$(SYN_BUILD)/full/$(1)/join.txt: $(call timed_netlist,$(1)) syn/spad_join.tcl $(call box_libs,$(1),WC)
 	TOP=$(PART_TOP_$(1)) NAME=$(1) NETLIST=$$< SDC=syn/snk_top.sdc SUMMARY=$$@.part \
 	  WC_LIBS="$$(ASAP7_WC_LIBS) $(call box_libs,$(1),WC)" \
 	  sta -no_splash -exit syn/spad_join.tcl >$$(@D)/join.log 2>&1 || { tail -5 $$(@D)/join.log; exit 1; }
