@@ -158,13 +158,12 @@ $(foreach part,$(SPAD_PARTS) $(SPAD_JOIN_PARTS),$(eval $(call synth_part,$(part)
 
 # Delays of the grant path's segments inside each part, for the budget of the
 # joined path: the speed builds for the arbiter and the slot select, and the
-# crossbar with its bank models for the paths through the launch registers
-SPAD_JOIN_ROWS := snk_spad_port snk_spad_arb_fast snk_spad_bank_fast snk_spad_xbar
+# default build for the head of a port queue
+SPAD_JOIN_ROWS := snk_spad_port snk_spad_arb_fast snk_spad_bank_fast
 
 define spad_join
-$(SYN_BUILD)/full/$(1)/join.txt: $(call timed_netlist,$(1)) syn/spad_join.tcl $(call box_libs,$(1),WC)
-	TOP=$(PART_TOP_$(1)) NAME=$(1) NETLIST=$$< SDC=syn/snk_top.sdc SUMMARY=$$@.part \
-	  WC_LIBS="$$(ASAP7_WC_LIBS) $(call box_libs,$(1),WC)" \
+$(SYN_BUILD)/full/$(1)/join.txt: $(SYN_BUILD)/full/$(1)/$(PART_TOP_$(1)).v syn/spad_join.tcl
+	TOP=$(PART_TOP_$(1)) NAME=$(1) NETLIST=$$< SDC=syn/snk_top.sdc SUMMARY=$$@.part WC_LIBS="$$(ASAP7_WC_LIBS)" \
 	  sta -no_splash -exit syn/spad_join.tcl >$$(@D)/join.log 2>&1 || { tail -5 $$(@D)/join.log; exit 1; }
 	mv $$@.part $$@
 endef

@@ -1,6 +1,6 @@
 # Delays of the grant path's segments inside one scratchpad part at WC, ideal
 # clock and no wires. Reads TOP, NETLIST, SDC, WC_LIBS and SUMMARY from the
-# environment, and NAME for the row. In the crossbar the banks are their model.
+# environment, and NAME for the row.
 
 foreach library $::env(WC_LIBS) {
   read_liberty $library
@@ -42,12 +42,6 @@ switch $::env(TOP) {
   snk_spad_bank {
     segment launch_to_access [get_ports {launch_valid* launch_target* launch_addr*}] [all_registers -data_pins]
     segment ready_register [all_registers -clock_pins] [get_ports ready]
-  }
-  snk_spad {
-    set launch [get_cells launch_*]
-    segment head_to_launch [get_cells g_port*] $launch
-    segment ready_to_launch [get_cells g_bank*] $launch
-    segment launch_to_bank $launch [get_cells g_bank*]
   }
   default {
     error "no grant-path segments for $::env(TOP)"
