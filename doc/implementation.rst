@@ -70,14 +70,22 @@ The slacks are taken with an ideal clock and no wires. Hold is negative at
 that stage on paths from the inputs, whose minimum delay of 20 ps is below the
 flops' hold time plus the 50 ps uncertainty, and the layout repairs it.
 
-Each unit is measured by its own target in ``make synth``
+Each unit is measured by its own target
 (``$(BUILD)/syn/full/<unit>/timing.txt``) with the macro branch of the RAM
-wrapper, and the table names the commit whose RTL was measured. The estimate
-is the synthesis tool's own figure for the slow corner after layout, with
-wires, a clock tree and buffers on wide nets. The STA columns take the netlist
-as written, so a wide RAM enable that still waits for its buffers (in the
-lanes, the converter and the NTT unit) shows a miss of several nanoseconds
-there that is not a logic depth.
+wrapper, and ``make synth`` prints one row per unit into
+``$(BUILD)/syn/full/summary.txt``. The estimate is the synthesis
+tool's own figure for the slow corner after layout, with wires, a clock tree
+and buffers on wide nets. The STA columns take the netlist as written, so a
+wide RAM enable that still waits for its buffers (in the lanes, the converter
+and the NTT unit) shows a miss of several nanoseconds there that is not a
+logic depth. CPU time and peak memory are those of synthesis alone, as its log
+gives them, with two threads on the shared build machine.
+
+The scratchpad's parts were synthesized from the RTL of commit ee6722a, which
+registers the grant path near the banks. The other units were synthesized
+from the RTL of commit 85c30ef. Their sources are the same at ee6722a, where
+only ``snk_spad.sv``, ``snk_spad_bank.sv`` and the scratchpad's checker
+changed, so their rows stand for that commit too.
 
 .. list-table:: Full build, pre-layout (ps)
    :header-rows: 1
@@ -91,53 +99,65 @@ there that is not a logic depth.
      - Hold WC, STA
      - Setup BC, STA
      - Hold BC, STA
+     - CPU time (s)
+     - Peak memory (MB)
    * - snk_cmd
-     - e65341b
-     - 40,651
+     - 85c30ef
+     - 40,985
      - 0
-     - 1
-     - 229.7
+     - 2
+     - 211.9
      - -34.7
-     - 642.1
+     - 663.8
      - -33.6
+     - 10
+     - 277
    * - snk_seq
-     - e65341b
-     - 139,145
+     - 85c30ef
+     - 329,928
      - 16
-     - 12
-     - 86.7
-     - -80.0
-     - 819.5
-     - -80.0
-   * - snk_dma
-     - e65341b
-     - 143,618
-     - 0
-     - 11
-     - 163.0
-     - -19.3
-     - 661.7
-     - -27.7
-   * - snk_spad_bank
-     - 35b8c00
-     - 21,194
      - 20
-     - 173
-     - 364.3
-     - -27.1
-     - 836.0
-     - -39.6
-   * - snk_spad_port
-     - 35b8c00
-     - 14,524
+     - 135.9
+     - -80.0
+     - 832.9
+     - -80.0
+     - 170
+     - 1,756
+   * - snk_dma
+     - 85c30ef
+     - 144,463
      - 0
-     - 163
-     - 348.7
+     - 17
+     - 272.3
+     - -19.3
+     - 699.9
+     - -27.7
+     - 49
+     - 787
+   * - snk_spad_bank
+     - ee6722a
+     - 14,220
+     - 20
+     - 354
+     - 743.1
+     - -27.1
+     - 1,119.3
+     - -39.9
+     - 3.8
+     - 161
+   * - snk_spad_port
+     - ee6722a
+     - 14,525
+     - 0
+     - 159
+     - 346.8
      - -27.0
      - 828.2
      - -30.7
+     - 2.7
+     - 138
    * - snk_spad_arb
-     - 35b8c00
+     - ee6722a
      - 2,459
      - 0
      - 8
@@ -145,17 +165,21 @@ there that is not a logic depth.
      - -26.7
      - 512.5
      - -30.5
+     - 3.8
+     - 83
    * - snk_spad_xbar
-     - 35b8c00
-     - 646,512
+     - ee6722a
+     - not finished
      - 0
-     - 10
+     - none
      - not run
      - not run
      - not run
      - not run
+     - over 3,500
+     - over 17,000
    * - snk_ntt
-     - 7f1ee2b
+     - 85c30ef
      - 657,136
      - 168
      - 79
@@ -163,8 +187,10 @@ there that is not a logic depth.
      - -19.8
      - 64.4
      - -42.4
+     - 368
+     - 3,402
    * - snk_lanes
-     - a526101
+     - 85c30ef
      - 592,837
      - 168
      - 31
@@ -172,8 +198,10 @@ there that is not a logic depth.
      - -19.3
      - 177.2
      - -39.6
+     - 316
+     - 2,965
    * - snk_auto
-     - e65341b
+     - 85c30ef
      - 77,129
      - 0
      - 534
@@ -181,8 +209,10 @@ there that is not a logic depth.
      - -46.0
      - 827.2
      - -39.2
+     - 39
+     - 521
    * - snk_bconv
-     - a526101
+     - 85c30ef
      - 568,811
      - 168
      - 17
@@ -190,8 +220,10 @@ there that is not a logic depth.
      - -19.3
      - 149.4
      - -47.0
+     - 320
+     - 2,695
    * - snk_pwr
-     - e65341b
+     - 85c30ef
      - 490
      - 0
      - 504
@@ -199,21 +231,28 @@ there that is not a logic depth.
      - -38.2
      - 732.3
      - -35.2
+     - 0.4
+     - 80
 
-Every unit that was synthesized meets 450 MHz at the slow corner by the
-estimate. At commit e65341b the NTT unit missed by 163 ps, the lanes by 245 ps
-and the converter by 186 ps. Since then the multiplier's final subtractions
-and the converter's p - t sum are split at bit 18, so that no carry chain after
-the quotient estimate is longer than about 20 bits, and the NTT unit registers
-its decoded pass and rebalances the butterfly stages. The margins are small
-because synthesis trades any spare time for area, and it reports that a build
-for speed would leave some 600 ps in each of these units.
+Every unit and part that finished synthesis meets 450 MHz at the slow corner
+by the estimate. The crossbar part has no figures on this RTL, as the next
+section explains. The NTT unit, the lanes and the converter came out cell for
+cell as at their last RTL changes (commits 7f1ee2b and a526101), with the same
+figures. The sequencer has grown from 139,145 cells at commit e65341b to
+329,928, because the dispatcher's queues are now 32 deep. The margins of the
+datapath units are small because synthesis trades any spare time for area, and
+it reports that a build for speed would leave some 600 ps in each of them.
+Earlier, at commit e65341b, the NTT unit missed by 163 ps, the lanes by 245 ps
+and the converter by 186 ps. The multiplier's final subtractions and the
+converter's p - t sum have since been split at bit 18, so that no carry chain
+after the quotient estimate is longer than about 20 bits, and the NTT unit
+registers its decoded pass and rebalances the butterfly stages.
 
-The latest paths now start at a register whose value every lane shares (a
-mode bit of the butterflies, mu, or the converter's table coefficient).
-Synthesis merges the per-lane copies of such a register into one, so the path
-crosses a buffer tree to all 64 lanes (32 butterflies in the NTT unit) before
-it enters a multiplier.
+The latest paths of the three large datapath units start at a register whose
+value every lane shares (a mode bit of the butterflies, mu, or the converter's
+table coefficient). Synthesis merges the per-lane copies of such a register
+into one, so the path crosses a buffer tree to all 64 lanes (32 butterflies in
+the NTT unit) before it enters a multiplier.
 
 .. list-table::
    :header-rows: 1
@@ -246,79 +285,72 @@ are rows of the table above.
    * - Row
      - Top
      - Contents
-     - CPU time
-     - Peak memory
    * - snk_spad_bank
      - ``snk_spad_bank``
      - Bank 63 with its two half-bank arrays of 10 macros each, its slot
-       select and its access and read-data registers
-     - 7 s
-     - 307 MB
+       select, its ready and sleep registers, and its access and read-data
+       registers
    * - snk_spad_port
      - ``snk_spad_port``
      - The queue of one write port (port 4), the widest of the eight
-     - 4 s
-     - 138 MB
    * - snk_spad_arb
      - ``snk_spad_arb``
      - The arbiter
-     - 4 s
-     - 85 MB
    * - snk_spad_xbar
      - ``snk_spad``
-     - The eight port queues, the arbiter and the return path, with every
-       bank a black box
-     - 563 s
-     - 7,179 MB
+     - The eight port queues, the arbiter, the launch registers, the write
+       crossbar and the return path, with every bank as the bank row's
+       timing model
 
-The 64 banks differ only in their index, so one bank stands for all of them.
-The CPU times and peak memory are synthesis alone, as the synthesis log gives
-them. Nearly all of the crossbar row is the return multiplexer. Its first run
-was ended by the machine running out of memory, and the second wrote its
-netlist after about 38 minutes on the shared machine. Before any repair, with
-wires by fan-out alone, synthesis's own timer gives it a worst setup slack of
--352.6 ps. Its STA columns were not run for lack of time. Note that synthesis
-writes the 64 banks as black boxes with their parameters, which a timer may
-refuse.
+The 64 banks differ only in their index, which sets the constant that their
+slot select compares with, so one bank stands for all of them. The timer reads
+each of the crossbar row's banks as a library cell. We write that cell from
+the bank row's netlist with OpenSTA's ``write_timing_model`` at WC and at BC
+(``syn/timing_model.tcl``), with an ideal clock and no wires. The model
+gives every input pin its setup and hold time against the clock and every
+output its clock-to-output delay, and the SDC's port delays do not enter it.
+Synthesis still writes each bank as a black box with its parameters, which
+the timer refuses as a syntax error, so the timing step drops them in a copy
+of the netlist. Synthesis itself times a black box's inputs as due at 60% of
+the period and its outputs as valid from 40%. The timing steps also fail on
+any instance that they cannot link, rather than taking it as an empty box.
+Every bank output now comes from a register, so the model has no path through
+a bank.
 
-The bank row's STA figures were written by its timing step, which then
-stopped with an error because its script was edited while it ran. The figures
-come before that point in the script, and the step has not been run again.
+The crossbar row has no figures on the RTL of commit ee6722a. Its synthesis
+did not finish on the shared 24 GB build machine. Built against the bank
+model it was stopped twice by the machine running out of memory, at 8.4 GB and
+at 14.2 GB. With the banks as black boxes it reached 17.1 GB after 30 minutes
+and was still running at the deadline of this run. On the RTL of commit
+35b8c00 the same part took 7.2 GB. Synthesis reports that about half of the
+part's gates now come from the eight indexed read-modify-writes of the write
+crossbar (``half_write_data`` in ``snk_spad.sv``) and a quarter from the
+return multiplexer. Without its netlist the part's timing step cannot run, so
+``make synth`` fails at that row, and no timing model of the joined
+scratchpad stands in for it.
 
-Two kinds of path crossed between the banks and the rest in the RTL that
-these parts were built from.
+Grant path
+~~~~~~~~~~
 
-* The grant path starts at the head registers of a port queue
-  (``entry_valid``, ``entry_wait`` and ``entry_target`` in ``snk_spad_port``),
-  runs through the arbiter to ``grant``, and ends at the access registers of
-  every half-bank (``access_q``, ``write_q``, ``addr_q`` and ``data_q`` in
-  ``snk_spad_bank``) through the bank's slot select. The arbiter also takes
-  ``bank_ready`` from every bank. It is combinational from the bank's
-  ``sleep_q`` and from the ``asleep`` register of the RAM wrapper, so a bank's
-  ready travels to the arbiter and the grant travels back in the same cycle.
-* The return path starts at a half-bank's read-data register and ends at the
-  port response register ``rsp_data`` in ``snk_spad``, through the 128-way
-  return multiplexer.
-
-Each part alone gets the SDC's budget, 30% of the period outside every port.
-The arbiter alone therefore has 40% between its inputs and ``grant``, and the
-bank has 70% from ``grant`` to its access registers. In the crossbar row
-synthesis takes a black box's inputs as due at 60% of the period and its
-outputs as valid from 40%, so there the crossbar has 60% to bring the grant to
-the bank pins. None of these splits adds up for the grant path, which is
-combinational through both sides. The default builds also trade any time
-beyond their share for area, so to judge the joined path we take the least
-delay of each end from builds for speed (``make synth-spad-join``), and add
-the wire between them.
+A granted request takes two cycles from its port queue to a half-bank's access
+register. In the first, the arbiter picks the requests that go this cycle, and
+the launch registers beside it take each granted request's targets, addresses
+and write data. In the second, the launch registers drive the 64 banks, and
+each half-bank's slot select loads its access register from the one launched
+request that names it. The arbiter also reads every bank's ready, which the
+bank registers (``ready_q`` in ``snk_spad_bank``). Joined combinationally from
+the port queue to the access register, as before this stage was added, the
+path came to about 2,236 ps, and to 3,143 ps with a corner bank's ready in the
+same cycle.
 
 The wire is estimated on a full-size floorplan. A fakeram7_256x256 macro is
 33.25 um by 84.0 um, or 37.25 um by 88.0 um with its 2 um halo. The
 scratchpad has 64 banks of two half-banks of 10 macros each, 1,280 macros
 that take 4.20 mm2 with their halos. With the macros at 70% of the core and
 the rest left for the bank logic, the crossbar and their routes, the core is
-about 6.0 mm2, a square of 2.45 mm. With the port queues and the arbiter in
-the middle, the access registers of a corner half-bank are about 2.2 mm away
-(Manhattan distance to the macros' pin edge).
+about 6.0 mm2, a square of 2.45 mm. With the port queues, the arbiter and the
+launch registers in the middle, the access registers of a corner half-bank
+are about 2.2 mm away (Manhattan distance to the macros' pin edge).
 
 For the wire delay we take M6 and M7, the upper routing layers of the
 reference flow, at 12.2 ohm/um and 0.162 fF/um (the mean of the two layers in
@@ -330,78 +362,72 @@ length is 2 x 22.3 / 150 + 0.556 x 0.162 + 0.0122 x 2.18 = 0.41 ps/um. The
 2.2 mm to a corner cost about 900 ps each way, before the branches of a
 broadcast to 128 half-banks.
 
-.. list-table:: Grant path of the full scratchpad at WC (ps)
-   :header-rows: 1
-
-   * - Segment
-     - From the port queue
-     - With a corner bank's ready
-   * - Register clock to output (DFFHQNx1, about 3 fF)
-     - 90
-     - 90
-   * - Head valid from the wait counts, or the bank's ready
-     - 40
-     - 47
-   * - Wire from a corner bank to the arbiter
-     - 0
-     - 900
-   * - Arbiter, worst input to ``grant`` (speed build)
-     - 576
-     - 576
-   * - Wire from the arbiter to a corner half-bank
-     - 900
-     - 900
-   * - Slot select, worst input to an access register (speed build)
-     - 569
-     - 569
-   * - Setup and clock uncertainty
-     - 61
-     - 61
-   * - Total, against a period of 2,222
-     - 2,236
-     - 3,143
-
-The crossbar row points the same way. Its latest path by the synthesis
-estimate runs from ``g_bank[60].u_bank/ready`` to ``g_bank[0].u_bank/grant[5]``,
-the round trip of ready, and meets the clock by 10 ps with the black boxes'
-guessed times alone, which leave the arbiter 20% of the period and no wire.
-
-So the grant path, combinational from the port queue to the access register,
-could not meet 450 MHz at the full size. From a port queue to the farthest
-half-bank it came out 14 ps over the period with no margin for placement, and
-with a corner bank's ready in the same cycle it was about 920 ps over.
-
-The RTL now registers both ends near the arbiter and the banks. A launch
-register beside the arbiter holds each grant with its targets, addresses and
-write data, and each bank gives the arbiter a registered ready. The grant
-path is then split into three segments, each from a flop to a flop. The
-figures below are the segments of the table above, added up again. They are
-estimates from the earlier speed builds, and stand until
-``make synth-spad-join`` is run again on the current RTL.
+The logic of each segment is measured by ``make synth-spad-join`` in the part
+that holds it (``syn/spad_join.tcl``). The arbiter and the slot select are
+taken from builds for speed, because the default builds trade any spare time
+for area, and the port queue's head from its default build. A path from a
+register counts from the clock edge, so it includes the clock-to-output time.
 
 .. list-table:: Grant path in segments at WC (ps)
    :header-rows: 1
 
-   * - Segment
-     - Made of
-     - Total
-   * - Port queue to launch register
-     - 90 clock to output, 40 head valid, 576 arbiter, 61 setup
-     - 767
-   * - Launch register to a corner half-bank's access register
-     - 90 clock to output, 900 wire, 569 slot select, 61 setup
-     - 1,620
-   * - A corner bank's ready to the launch register
-     - 90 clock to output, 900 wire, 576 arbiter, 61 setup
-     - 1,627
+   * - Step
+     - Port queue to launch register
+     - A corner bank's ready to launch register
+     - Launch register to a corner half-bank's access register
+   * - Clock to output and the logic before the first part's port
+       (head valid, ready register, launch register)
+     - 171
+     - 83
+     - 90
+   * - Wire
+     - 0
+     - 900
+     - 900
+   * - Arbiter, worst input to ``grant`` (speed build)
+     - 530
+     - 511
+     -
+   * - Buffers from ``grant`` to the launch registers' enables
+     - 120
+     - 120
+     -
+   * - Slot select, worst input to an access register (speed build)
+     -
+     -
+     - 400
+   * - Setup and clock uncertainty
+     - 80
+     - 80
+     - 80
+   * - Total, against a period of 2,222
+     - 901
+     - 1,694
+     - 1,470
 
-The longest leaves about 600 ps of the 2,222 ps period for placement and for
-the branches of the broadcast. The write data leaves the launch register
-through the write crossbar, an OR of at most four writers per half-bank,
-before the same 900 ps of wire, so it is shorter than the slot select path.
-The bank's sleep input still comes from the power controller in the same
-cycle, but it now ends at the bank's ready and sleep registers, as the old
-``sleep_q`` did.
+All figures but three are measured. The wires are the estimate above.
+Each write port's grant enables about 2,340 launch flops (2,304 bits of data
+and 32 of targets and addresses), which synthesis leaves to the layout's
+buffering. Four levels of buffers at about 30 ps each give the 120 ps. The
+launch register's 90 ps is a DFFHQNx1 driving the first repeater.
+
+All three segments fit. The longest, a corner bank's ready, leaves about 530
+ps for placement and for the branches of the broadcast to 128 half-banks. The
+bank's sleep input still comes from the power controller in the same cycle,
+but it ends at the bank's ready and sleep registers, so it takes one wire and
+no arbiter.
+
+The write data takes a fourth segment, from the launch register through the
+write crossbar and the same 900 ps of wire to a half-bank's data register.
+The crossbar as written ORs the four writers into an array indexed by target,
+one writer and slot after another. Synthesis does not flatten that into one
+AND-OR per half-bank. In a trial by hand on the reduced build (8 banks), built
+against the bank model, the path from ``launch_target`` to a bank's
+``write_data`` passed some 40 gates, 1,827 ps in the timer without wires, and
+the estimate met the period by only 5 ps before any long wire. At the full
+size it cannot also take the wire. A crossbar written per half-bank, as
+an OR of the writers whose launched target names it, would be about six levels
+deep. This is left to the designers.
 
 The return path has a register at both ends. It takes the clock-to-output
 time, the same 900 ps of wire and the return multiplexer, which has 7 levels

@@ -50,18 +50,18 @@ Targets
        been run again since.
    * - Core clock, 450 MHz on ASAP7
      - no negative slack
-     - Met by the synthesis tool's post-layout estimate for every unit of the
-       full build that synthesizes (``make synth``, figures and commits in
-       the implementation document). The full build is not laid out. The
-       full scratchpad is synthesized in parts. Joined on a full-size
-       floorplan, its grant path did not fit the period (about 2,236 ps, and
-       3,143 ps with a corner bank's ready), so the grant and the bank's
-       ready are now registered near the arbiter. The longest segment is
-       estimated at about 1,630 ps from the earlier speed builds, and
-       ``make synth-spad-join`` has not been run on that RTL. ``make synth``
-       has not completed on the current RTL. The
-       timing step of the ports, arbiter and return path (snk_spad_xbar) was
-       not run, and the bank's timing step stopped after its figures.
+     - Met by the synthesis estimate for every unit of the full build and
+       for the scratchpad's bank, port queue and arbiter (``make synth``,
+       figures and commits in the implementation document). The full build
+       is not laid out. The scratchpad's crossbar part did not finish
+       synthesis on the 24 GB build machine with the current RTL, so it has
+       no figures and ``make synth`` does not complete. With the grant and
+       the bank's ready registered, the grant path's three segments fit on a
+       full-size floorplan by the wire estimate (``make synth-spad-join``):
+       901 ps from a port queue to a launch register, 1,694 ps from a corner
+       bank's ready and 1,470 ps from a launch register to a corner
+       half-bank, against 2,222 ps. The write data's segment does not fit
+       with the write crossbar as it is written (see Weaknesses).
    * - Layout of the reduced build
      - every net routed, no DRC violation, no negative slack, routed netlist
        equal to the RTL
@@ -90,8 +90,8 @@ Not built yet
   ``make gate`` runs the register test alone.
 * Release 1.0 is not stated: the layout rows are not all on the current
   RTL, ``make synth`` has not completed end to end, the sequencer's routed
-  netlist is unproved and the scratchpad's grant path is not yet timed
-  after its register stage.
+  netlist is unproved and the scratchpad's crossbar part neither finishes
+  synthesis nor fits its write data path.
 
 Weaknesses
 ----------
@@ -164,6 +164,14 @@ Weaknesses
 * The full scratchpad (64 banks of 512 rows) does not synthesize whole on
   the build machine, which runs out of memory, so it is synthesized in parts
   (bank, port, arbiter, and the crossbar with the banks as black boxes).
+* The write crossbar in ``snk_spad.sv`` ORs the four writers into an array
+  indexed by target, one writer and slot after another, and synthesis builds
+  that as a chain. On the reduced build, built against the bank's timing
+  model, its path from ``launch_target`` to a bank's ``write_data`` passed
+  some 40 gates (1,827 ps in the timer without wires), so at the full size
+  it cannot also take the 900 ps wire to a corner bank. It also makes about
+  half of the crossbar part's gates, which has grown past the build
+  machine's memory.
 * The random test (rows top-random-s* and top-red-random-s*) draws jobs at
   N = 2^12 only, to keep each row to a few minutes, and draws no KEYDIR,
   ALIGN, bus error or abort. Its draw is weighted by the model's own
