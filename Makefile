@@ -147,6 +147,8 @@ synth: $(foreach unit,$(SYNTH_FULL),$(SYN_BUILD)/full/$(unit)/timing.txt)
 # violation, no negative setup or hold slack at WC and BC, and the routed
 # netlist proved equal to the RTL
 PNR_UNITS ?= $(UNITS)
+# Wall and CPU seconds and the peak resident size of the largest process
+RUN_TIME = /usr/bin/time -f '%e s wall, %U s user, %S s system, %M kB peak'
 UNIT_CLOCKS_snk_dma := clk clk_dp
 # Synthesis re-encodes the sequencer's state machines, so its proof starts both
 # designs from reset
@@ -156,9 +158,9 @@ PNR_SIGNOFF = $(foreach unit,$(PNR_UNITS),$(SYN_BUILD)/pnr/$(unit)/check.txt $(S
 define pnr_unit
 $(SYN_BUILD)/pnr/$(1)/6_final.v: $(SYN_BUILD)/reduced/$(1)/$(1).v syn/config.mk syn/asap7.mk syn/snk_top.sdc
 	mkdir -p $$(@D)
-	cd $$(@D) && MAKEFLAGS= make -f $$(FLOW_HOME)/Makefile DESIGN_CONFIG=$$(abspath syn/config.mk) \
-	  UNIT=$(1) UNIT_NETLIST=$$(abspath $$<) OPENROAD_EXE=$$(PNR_EXE) NUM_CORES=$$(PNR_CORES) \
-	  >flow.log 2>&1 || { tail -30 flow.log; exit 1; }
+	cd $$(@D) && MAKEFLAGS= $$(RUN_TIME) -o time.txt make -f $$(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$$(abspath syn/config.mk) UNIT=$(1) UNIT_NETLIST=$$(abspath $$<) \
+	  OPENROAD_EXE=$$(PNR_EXE) NUM_CORES=$$(PNR_CORES) >flow.log 2>&1 || { tail -30 flow.log; exit 1; }
 	cp $$(@D)/results/asap7/$(1)/base/6_final.v $$@
 
 $(SYN_BUILD)/pnr/$(1)/check.txt: $(SYN_BUILD)/pnr/$(1)/6_final.v syn/pnr_check.tcl
@@ -170,7 +172,7 @@ $(SYN_BUILD)/pnr/$(1)/check.txt: $(SYN_BUILD)/pnr/$(1)/6_final.v syn/pnr_check.t
 
 $(SYN_BUILD)/pnr/$(1)/equivalent: $(SYN_BUILD)/pnr/$(1)/6_final.v
 	EQ_CLOCKS="$$(or $$(UNIT_CLOCKS_$(1)),clk)" EQ_RESET="$$(UNIT_RESET_$(1))" \
-	  $$(EQ_CMD) $(1) $$(RTL_reduced) $$< $(SYN_BUILD)/reduced/$(1)/stages $$(@D)/eq "$$(SYNTH_DEFINES)" \
+	  $$(RUN_TIME) -o $$(@D)/eq_time.txt $$(EQ_CMD) $(1) $$(RTL_reduced) $$< $(SYN_BUILD)/reduced/$(1)/stages $$(@D)/eq "$$(SYNTH_DEFINES)" \
 	  $$(ASAP7_WC_LIBS) >$$(@D)/eq.log 2>&1 || { tail -5 $$(@D)/eq.log; exit 1; }
 	touch $$@
 
