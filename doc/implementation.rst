@@ -428,14 +428,15 @@ without that cap. Every hold repair keeps a margin of 40 ps
 estimated wires, and with a margin of 10 ps the scratchpad came out 15.6 ps
 short of hold at BC once the detailed routes were extracted.
 
-The snk_spad row was laid out on the RTL of commit 5cd47ae with the port delays
-and hold margin above. The snk_ntt row was measured on the RTL of commit
-693b3c3, after the NTT's stages were rebalanced. The snk_cmd, snk_auto,
-snk_bconv and snk_pwr rows were laid out again on the RTL of commit 35b8c00
-with the current port delays and hold margin. The other rows were recorded in
-commit c3e6666 from the RTL of that time, before the multiplier, the converter
-and the row queue changed. They were laid out with the port delays counted from the clock port and a
-hold margin of 10 ps, and have not been laid out again since.
+The snk_ntt and snk_bconv rows were laid out from the RTL of commit 85c30ef,
+and the snk_spad, snk_dma, snk_auto and snk_pwr rows from that of commit
+ee6722a, the RTL freeze. Only the scratchpad's sources differ between the two
+commits, so each of these rows holds for the frozen RTL. The snk_cmd row was
+laid out on the RTL of commit 35b8c00 with the current constraints, and the
+command unit has changed since. The snk_seq and snk_lanes rows were recorded
+in commit c3e6666 from the RTL of that time, before the multiplier changed,
+with the port delays counted from the clock port and a hold margin of 10 ps.
+Neither of the last three has been laid out again on the frozen RTL.
 
 .. list-table:: Reduced build after routing (ps)
    :header-rows: 1
@@ -471,32 +472,32 @@ hold margin of 10 ps, and have not been laid out again since.
      - 0
      - no answer in 24 minutes
    * - snk_dma
-     - 87,336
-     - 268,042
-     - 90.7
-     - 37.2
-     - 480.8
-     - 3.9
+     - 87,367
+     - 293,041
+     - 183.1
+     - 95.9
+     - 593.7
+     - 33.7
      - 0
      - 0
      - proved, two clocks
    * - snk_spad
-     - 50,897
-     - 2,330,929
-     - 137.3
-     - 49.9
-     - 605.8
-     - 8.0
+     - 77,131
+     - 2,261,067
+     - 56.9
+     - 57.9
+     - 343.8
+     - 6.8
      - 0
      - 0
      - proved
    * - snk_ntt
      - 112,335
-     - 341,675
-     - 98.7
-     - 46.8
-     - 553.7
-     - 4.7
+     - 349,576
+     - 128.7
+     - 59.6
+     - 715.9
+     - 27.7
      - 0
      - 0
      - proved
@@ -545,22 +546,88 @@ The instance count holds the hold buffers, the clock tree and the fill and tap
 cells. Every unit reached GDS with every net routed and no
 violation in the router's DRC report.
 
-The scratchpad is the largest layout. Its core is about 1.1 mm2 around 128
-macros, and after routing its clock tree inserts some 530 ps at BC and 890 ps
-at WC. With the port delays counted from the clock port, every input needed
-that whole insertion delay in hold buffers (about 124,000 were inserted), and
-the longest inputs then missed setup by 164.8 ps at WC and hold by 333.6 ps at
-BC. Counted from the reference register, the unit needs 19,682 hold buffers at
-clock tree synthesis. Its worst setup path runs from ``pwr.bank_sleep[4]``
-through the arbiter into ``g_port[6].u_port.entry_data[264]``, and its worst
-hold path from ``dma_rd.req_row[0]`` into ``g_port[0].u_port.entry_addr[0]``.
+The runs below were made on the shared 8-core build machine beside other
+jobs, one layout at a time with three cores (``PNR_CORES=3``) and a proof with
+three threads. The power controller and the automorphism unit had one core
+each and ran beside the converter's proof. The Makefile writes these figures
+to ``time.txt`` and ``eq_time.txt`` in the unit's layout folder. CPU time is
+user and system time together, and memory is the peak resident size of the
+largest single process.
 
-The NTT unit misses setup at WC by 5.5 ps on the path from ``op_log_n[2]``
-to the output ``spad_rd.req_row_b[15]``. The row address is computed after
-the register and leaves the unit in the same cycle, where the SDC leaves it
-70% of the period. Synthesis named the same start and port
-(``spad_rd.req_valid``) for the full build. It is left to the designers, who
-can register the request at the port.
+.. list-table:: Run time and memory of each layout and proof
+   :header-rows: 1
+
+   * - Unit
+     - RTL commit
+     - Layout wall (s)
+     - Layout CPU (s)
+     - Layout memory (GB)
+     - Proof wall (s)
+     - Proof CPU (s)
+     - Proof memory (GB)
+   * - snk_dma
+     - ee6722a
+     - 392
+     - 711
+     - 2.0
+     - 58
+     - 106
+     - 1.8
+   * - snk_spad
+     - ee6722a
+     - 2,931
+     - 3,018
+     - 6.3
+     - 106
+     - 245
+     - 2.3
+   * - snk_ntt
+     - 85c30ef
+     - 1,389
+     - 900
+     - 2.3
+     - 549
+     - 291
+     - 2.4
+   * - snk_bconv
+     - 85c30ef
+     - 1,074
+     - 834
+     - 2.0
+     - 328
+     - 142
+     - 1.8
+   * - snk_auto
+     - ee6722a
+     - 219
+     - 77
+     - 0.4
+     - 8
+     - 6
+     - 0.2
+   * - snk_pwr
+     - ee6722a
+     - 204
+     - 54
+     - 0.4
+     - 10
+     - 3
+     - 0.1
+
+The scratchpad is the largest layout. Its core is about 1.1 mm2 around 128
+macros, and its netlist has 77,131 cells (50,897 on the RTL of commit
+5cd47ae). Hold repair inserts 22,560 buffers at clock tree synthesis and 1,493
+more after global routing. The worst setup path at WC runs from the launch
+register (``launch_target[54]``) into ``g_bank[5].u_bank.g_half[1].data_q[128]``,
+and the worst hold path at BC from ``g_bank[3].u_bank.g_half[1].data_q[19]``
+into a macro of the same half-bank. Hold at BC closes with 6.8 ps, the
+smallest margin of the units laid out on the frozen RTL.
+
+On the RTL of commit 693b3c3 the NTT unit missed setup at WC by 5.5 ps, on
+the path from ``op_log_n[2]`` to the output ``spad_rd.req_row_b[15]``. On the
+frozen RTL it closes with 128.7 ps and no change to the request port. Its
+worst setup path now lies inside a butterfly's multiplier, from
+``g_butterfly[0].u_butterfly.u_lane_mul.s1_hi[0]`` to ``s2_x[71]``.
 
 The equivalence check of the sequencer gave no answer within its 24-minute
 budget. It found no partner for 4,356 registers and asked for the reset to be
