@@ -429,14 +429,13 @@ estimated wires, and with a margin of 10 ps the scratchpad came out 15.6 ps
 short of hold at BC once the detailed routes were extracted.
 
 The snk_ntt and snk_bconv rows were laid out from the RTL of commit 85c30ef,
-and the snk_spad, snk_dma, snk_auto and snk_pwr rows from that of commit
-ee6722a, the RTL freeze. Only the scratchpad's sources differ between the two
-commits, so each of these rows holds for the frozen RTL. The snk_cmd row was
-laid out on the RTL of commit 35b8c00 with the current constraints, and the
-command unit has changed since. The snk_seq and snk_lanes rows were recorded
-in commit c3e6666 from the RTL of that time, before the multiplier changed,
-with the port delays counted from the clock port and a hold margin of 10 ps.
-Neither of the last three has been laid out again on the frozen RTL.
+and the snk_cmd, snk_spad, snk_dma, snk_auto and snk_pwr rows from that of
+commit ee6722a, the RTL freeze. Only the scratchpad's sources differ between
+the two commits, so each of these rows holds for the frozen RTL. The snk_seq
+and snk_lanes rows were recorded in commit c3e6666 from the RTL of that time,
+before the multiplier changed, with the port delays counted from the clock
+port and a hold margin of 10 ps. Neither has been laid out again on the
+frozen RTL.
 
 .. list-table:: Reduced build after routing (ps)
    :header-rows: 1
@@ -452,12 +451,12 @@ Neither of the last three has been laid out again on the frozen RTL.
      - DRC
      - Equivalence
    * - snk_cmd
-     - 40,995
-     - 138,716
-     - 122.8
-     - 95.8
-     - 634.5
-     - 34.6
+     - 40,998
+     - 139,216
+     - 111.4
+     - 102.9
+     - 695.8
+     - 33.8
      - 0
      - 0
      - proved
@@ -565,6 +564,14 @@ largest single process.
      - Proof wall (s)
      - Proof CPU (s)
      - Proof memory (GB)
+   * - snk_cmd
+     - ee6722a
+     - 197
+     - 310
+     - 1.0
+     - 53
+     - 40
+     - 0.9
    * - snk_dma
      - ee6722a
      - 392

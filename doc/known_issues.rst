@@ -65,12 +65,11 @@ Targets
    * - Layout of the reduced build
      - every net routed, no DRC violation, no negative slack, routed netlist
        equal to the RTL
-     - ``make pnr`` routed every unit with no DRC violation. snk_dma,
-       snk_spad, snk_ntt, snk_bconv, snk_auto and snk_pwr close at WC and BC
-       on the frozen RTL (commit ee6722a), with their routed netlists proved.
-       snk_cmd's row was laid out on the RTL of commit 35b8c00, before the
-       command unit's last change. The rows of snk_seq and snk_lanes predate
-       the latest RTL and constraint changes. The sequencer's routed netlist
+     - ``make pnr`` routed every unit with no DRC violation. snk_cmd,
+       snk_dma, snk_spad, snk_ntt, snk_bconv, snk_auto and snk_pwr close at
+       WC and BC on the frozen RTL (commit ee6722a), with their routed
+       netlists proved. The rows of snk_seq and snk_lanes predate the latest
+       RTL and constraint changes. The sequencer's routed netlist
        is unproved. Its halves, synthesized apart, are proved from reset.
    * - Coverage
      - 90% of lines and branches
