@@ -429,13 +429,11 @@ estimated wires, and with a margin of 10 ps the scratchpad came out 15.6 ps
 short of hold at BC once the detailed routes were extracted.
 
 The snk_ntt and snk_bconv rows were laid out from the RTL of commit 85c30ef,
-and the snk_cmd, snk_spad, snk_dma, snk_auto and snk_pwr rows from that of
-commit ee6722a, the RTL freeze. Only the scratchpad's sources differ between
-the two commits, so each of these rows holds for the frozen RTL. The snk_seq
-and snk_lanes rows were recorded in commit c3e6666 from the RTL of that time,
-before the multiplier changed, with the port delays counted from the clock
-port and a hold margin of 10 ps. Neither has been laid out again on the
-frozen RTL.
+and the snk_cmd, snk_dma, snk_spad, snk_lanes, snk_auto and snk_pwr rows from
+that of commit ee6722a, the RTL freeze. Only the scratchpad's sources differ
+between the two commits, so each of these rows holds for the frozen RTL. The
+snk_seq row was recorded in commit c3e6666 from the RTL of that time, with the
+port delays counted from the clock port and a hold margin of 10 ps.
 
 .. list-table:: Reduced build after routing (ps)
    :header-rows: 1
@@ -501,12 +499,12 @@ frozen RTL.
      - 0
      - proved
    * - snk_lanes
-     - 80,922
-     - 253,607
-     - 126.5
-     - 68.8
-     - 780.6
-     - 6.1
+     - 78,375
+     - 251,814
+     - 131.6
+     - 94.6
+     - 755.9
+     - 27.6
      - 0
      - 0
      - proved
@@ -588,6 +586,14 @@ largest single process.
      - 106
      - 245
      - 2.3
+   * - snk_lanes
+     - ee6722a
+     - 670
+     - 737
+     - 1.8
+     - 63
+     - 118
+     - 1.7
    * - snk_ntt
      - 85c30ef
      - 1,389

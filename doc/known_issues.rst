@@ -66,10 +66,10 @@ Targets
      - every net routed, no DRC violation, no negative slack, routed netlist
        equal to the RTL
      - ``make pnr`` routed every unit with no DRC violation. snk_cmd,
-       snk_dma, snk_spad, snk_ntt, snk_bconv, snk_auto and snk_pwr close at
-       WC and BC on the frozen RTL (commit ee6722a), with their routed
-       netlists proved. The rows of snk_seq and snk_lanes predate the latest
-       RTL and constraint changes. The sequencer's routed netlist
+       snk_dma, snk_spad, snk_ntt, snk_lanes, snk_auto, snk_bconv and snk_pwr
+       close at WC and BC on the frozen RTL (commit ee6722a), with their
+       routed netlists proved. The row of snk_seq predates the latest RTL and
+       constraint changes. The sequencer's routed netlist
        is unproved. Its halves, synthesized apart, are proved from reset.
    * - Coverage
      - 90% of lines and branches
