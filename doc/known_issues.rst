@@ -69,16 +69,13 @@ Targets
      - every net routed, no DRC violation, no negative slack, routed netlist
        equal to the RTL
      - ``make pnr`` routed every unit with no DRC violation. snk_cmd,
-       snk_auto, snk_bconv and snk_pwr were laid out again on the RTL of
-       commit 35b8c00, on the current constraints, and close at WC and BC with their routed netlists
-       proved. snk_spad's layout predates the rewrite of its write data and
-       port queue for a faster Verilator build. snk_ntt's row predates the NTT's last RTL change, and the
-       rows of snk_dma and snk_lanes predate the latest RTL and constraint
-       changes. The sequencer is laid out as its expander and dispatcher on the
-       RTL of commit 85c30ef, unchanged at the freeze. Both close at WC and BC
-       and are proved equal to their RTL from reset, and their paths to each
-       other are joined at WC with 186.3 ps to spare, without the wire between
-       them.
+       snk_dma, snk_spad, snk_ntt, snk_lanes, snk_auto, snk_bconv and snk_pwr
+       close at WC and BC on the release RTL, with their routed netlists
+       proved (commits and figures in the implementation document). The
+       sequencer is laid out as its expander and dispatcher, on RTL unchanged
+       since commit 85c30ef. Both close at WC and BC and are proved equal to
+       their RTL from reset, and their paths to each other are joined at WC
+       with 186.3 ps to spare, without the wire between them.
    * - Coverage
      - 90% of lines and branches
      - Met. ``make coverage`` gives 99.5% of lines (4,355 of 4,377) and
