@@ -97,7 +97,7 @@ $(SYN_BUILD)/$(1)/$(2)/$(2).v: $(SYNTH_SOURCES)
 	$$(SYNTH_CMD) $(2) $$(RTL_$(1)) syn/snk_top.sdc $$(@D) $$(SYNTH_THREADS) "$$(SYNTH_DEFINES)" \
 	  $$(ASAP7_WC_LIBS) >$$(@D)/synth.log 2>&1 || { tail -20 $$(@D)/synth.log; exit 1; }
 
-$(SYN_BUILD)/$(1)/$(2)/timing.txt: $(SYN_BUILD)/$(1)/$(2)/$(2).v syn/report_timing.tcl
+$(SYN_BUILD)/$(1)/$(2)/timing.txt: $(SYN_BUILD)/$(1)/$(2)/$(2).v syn/report_timing.tcl syn/read_design.tcl
 	TOP=$(2) NETLIST=$$< SDC=syn/snk_top.sdc SUMMARY=$$@.part WC_LIBS="$$(ASAP7_WC_LIBS)" \
 	  BC_LIBS="$$(ASAP7_BC_LIBS)" sta -no_splash -exit syn/report_timing.tcl >$$(@D)/timing.log 2>&1
 	$$(SYNTH_FIGURES) $$(@D)/synth.log >$$(@D)/figures.txt
@@ -143,7 +143,7 @@ $(SYN_BUILD)/full/$(1)/$(PART_TOP_$(1)).v: $(SYNTH_SOURCES)
 	  $$(ASAP7_WC_LIBS) >$$(@D)/synth.log 2>&1 || { tail -20 $$(@D)/synth.log; exit 1; }
 
 $(call part_model,$(1))_WC.lib $(call part_model,$(1))_BC.lib &: $(SYN_BUILD)/full/$(1)/$(PART_TOP_$(1)).v \
-  syn/timing_model.tcl
+  syn/timing_model.tcl syn/read_design.tcl
 	TOP=$(PART_TOP_$(1)) NETLIST=$$< SDC=syn/snk_top.sdc MODEL=$(call part_model,$(1)) \
 	  WC_LIBS="$$(ASAP7_WC_LIBS)" BC_LIBS="$$(ASAP7_BC_LIBS)" \
 	  sta -no_splash -exit syn/timing_model.tcl >$$(@D)/model.log 2>&1 || { tail -5 $$(@D)/model.log; exit 1; }
@@ -151,7 +151,8 @@ $(call part_model,$(1))_WC.lib $(call part_model,$(1))_BC.lib &: $(SYN_BUILD)/fu
 $(SYN_BUILD)/full/$(1)/timed.v: $(SYN_BUILD)/full/$(1)/$(PART_TOP_$(1)).v
 	sed -E 's/^( *$(PART_TOP_$(PART_BOX_MODEL_$(1)))) #\(.*\) /\1 /' $$< >$$@
 
-$(SYN_BUILD)/full/$(1)/timing.txt: $(call timed_netlist,$(1)) syn/report_timing.tcl $(call box_libs,$(1),WC) \
+$(SYN_BUILD)/full/$(1)/timing.txt: $(call timed_netlist,$(1)) syn/report_timing.tcl syn/read_design.tcl \
+  $(call box_libs,$(1),WC) \
   $(call box_libs,$(1),BC)
 	TOP=$(PART_TOP_$(1)) NAME=$(1) NETLIST=$$< SDC=syn/snk_top.sdc SUMMARY=$$@.part \
 	  WC_LIBS="$$(ASAP7_WC_LIBS) $(call box_libs,$(1),WC)" BC_LIBS="$$(ASAP7_BC_LIBS) $(call box_libs,$(1),BC)" \

@@ -2,16 +2,7 @@
 # Reads TOP, NETLIST, SDC, WC_LIBS, BC_LIBS and SUMMARY from the environment, and
 # NAME for the row when a part of a unit is timed.
 
-define_corners WC BC
-foreach corner {WC BC} {
-  foreach library $::env(${corner}_LIBS) {
-    read_liberty -corner $corner $library
-  }
-}
-
-read_verilog $::env(NETLIST)
-link_design -no_black_boxes $::env(TOP)
-read_sdc $::env(SDC)
+source [file join [file dirname [info script]] read_design.tcl]
 
 set cells [llength [get_cells *]]
 set macros [llength [get_cells -quiet -filter "ref_name =~ fakeram*" *]]

@@ -1,16 +1,7 @@
 # Liberty models of a part's netlist at WC and BC, ideal clock and no wires
 # Reads TOP, NETLIST, SDC, WC_LIBS, BC_LIBS and MODEL (path prefix) from the environment.
 
-define_corners WC BC
-foreach corner {WC BC} {
-  foreach library $::env(${corner}_LIBS) {
-    read_liberty -corner $corner $library
-  }
-}
-
-read_verilog $::env(NETLIST)
-link_design -no_black_boxes $::env(TOP)
-read_sdc $::env(SDC)
+source [file join [file dirname [info script]] read_design.tcl]
 
 # The port delays of the SDC do not enter the model, so the part that holds it
 # times the whole path from its own registers
