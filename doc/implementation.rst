@@ -461,12 +461,15 @@ without that cap. Every hold repair keeps a margin of 40 ps
 estimated wires, and with a margin of 10 ps the scratchpad came out 15.6 ps
 short of hold at BC once the detailed routes were extracted.
 
-The snk_ntt and snk_bconv rows were laid out from the RTL of commit 85c30ef,
-and the snk_cmd, snk_dma, snk_spad, snk_lanes, snk_auto and snk_pwr rows from
-that of commit ee6722a, the RTL freeze. Only the scratchpad's sources differ
-between the two commits, so each of these rows holds for the frozen RTL. The
-snk_seq row was recorded in commit c3e6666 from the RTL of that time, with the
-port delays counted from the clock port and a hold margin of 10 ps.
+Every row holds for the release RTL (commit 503310e). The snk_ntt and
+snk_bconv rows were laid out from the RTL of commit 85c30ef, the snk_cmd,
+snk_lanes, snk_auto and snk_pwr rows from that of commit ee6722a, and the
+sequencer's two halves from 85c30ef. None of these units' sources changed
+after those commits, and synthesis of each at the release commit gives a
+netlist identical to the one laid out, byte for byte. The snk_dma row was
+laid out from commit 0bb1213, after the mover's flush fix, and the snk_spad
+row from commit 503310e, after the scratchpad's write-data select moved into
+the banks.
 
 .. list-table:: Reduced build after routing (ps)
    :header-rows: 1
@@ -512,12 +515,12 @@ port delays counted from the clock port and a hold margin of 10 ps.
      - 0
      - proved from reset
    * - snk_dma
-     - 87,367
-     - 293,041
-     - 183.1
-     - 95.9
-     - 593.7
-     - 33.7
+     - 87,510
+     - 295,952
+     - 201.7
+     - 93.0
+     - 591.3
+     - 30.5
      - 0
      - 0
      - proved, two clocks
@@ -614,13 +617,13 @@ largest single process.
      - 40
      - 0.9
    * - snk_dma
-     - ee6722a
-     - 392
-     - 711
-     - 2.0
-     - 58
-     - 106
-     - 1.8
+     - 0bb1213
+     - 990
+     - not recorded
+     - not recorded
+     - 51
+     - not recorded
+     - not recorded
    * - snk_spad
      - ee6722a
      - 2,931
@@ -932,13 +935,11 @@ active low.
 Results
 ~~~~~~~
 
-The runs below took the nine netlists synthesized from the RTL of the freeze
-commit ee6722a. Only the scratchpad's sources changed at the freeze, and
-every unit was synthesized again there. ``make gate`` ran whole at commit
-2d9a8e4, whose RTL is that of ee6722a. CPU time is user and system time
-together, and memory is the simulator's peak resident size. The figures of
-``make gate-xstart`` are sums over its nine runs, and its peak is the largest
-of them (the sequencer).
+The runs below took the nine netlists synthesized from the release RTL, at
+commit 503310e, where ``make gate`` ran whole beside the scratchpad's layout.
+CPU time is user and system time together, and memory is the simulator's
+peak resident size. The figures of ``make gate-xstart`` are sums over its
+nine runs, and its peak is the largest of them (the sequencer).
 
 .. list-table::
    :header-rows: 1
@@ -951,29 +952,23 @@ of them (the sequencer).
      - Peak memory
    * - ``make gate-xstart``
      - passed, all nine units
-     - 33 s
-     - 38 s
-     - 0.68 GB
+     - 58 s
+     - 45 s
+     - 0.56 GB
    * - ``make gate-top-regs``
      - passed
+     - 15 s
      - 17 s
-     - 16 s
-     - 1.21 GB
+     - 1.13 GB
    * - ``make gate-top-rotsum``
      - passed, both outputs equal to the model, record after 580,797 cycles
        at 1,163,995 ns as in the RTL run of the same job
+     - 28 min
      - 29 min
-     - 29 min
-     - 1.61 GB
-   * - ``make gate``
-     - passed
-     - 30 min
-     - 30 min
-     - 1.61 GB
+     - 1.74 GB
 
-An earlier run of the whole target at commit fdf69f7, on the same netlists
-and a build machine loaded about four times over, passed in 35 minutes of
-wall time and 28 minutes of CPU time. On the RTL of commit 85c30ef, before
-the freeze, the one-job rotation sum passed in 59 minutes of wall time (31
-minutes of CPU time, 1.80 GB), with its record after 577,334 cycles as in
-the RTL row.
+The same target passed at commit 2d9a8e4 on the RTL of commit ee6722a (30
+minutes), before the mover's flush fix and the scratchpad's write-data
+select. On the RTL of commit 85c30ef the one-job rotation sum passed in 59
+minutes of wall time on a loaded machine, with its record after 577,334
+cycles as in the RTL row.

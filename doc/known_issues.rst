@@ -45,12 +45,13 @@ Targets
        the arrays now sleep three cycles after the request).
    * - Accuracy
      - 2^-20 mean, 2^-16 maximum
-     - Met by ``make accuracy`` at commit 37c9a36: 2^-24.17 mean and
-       2^-21.72 maximum against NumPy, in a run of 44,980,123 cycles with
-       read data on 48.5% of them, which took 68 minutes in the simulator.
-       Since that commit the bound checkers have changed, and the
-       scratchpad's reads take a cycle longer. The accuracy layer has not
-       been run again since.
+     - Met by ``make accuracy`` at commit ee6722a: 2^-24.17 mean and
+       2^-21.72 maximum against NumPy, in a run of 45,003,531 cycles with
+       read data on 48.4% of them, which took 153 minutes in the simulator on
+       a loaded machine. The RTL changed after that commit only in the
+       mover's flush and in where the scratchpad picks its write data, and
+       the twelve top-level rows run on both gave the same records and
+       cycles.
    * - Core clock, 450 MHz on ASAP7
      - no negative slack
      - Met by the synthesis estimate for every unit of the full build and
