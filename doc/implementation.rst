@@ -88,11 +88,14 @@ and the NTT unit) shows a miss of several nanoseconds there that is not a
 logic depth. CPU time and peak memory are those of synthesis alone, as its log
 gives them, with two threads on the shared build machine.
 
-The scratchpad's parts were synthesized from the RTL of commit ee6722a, which
-registers the grant path near the banks. The other units were synthesized
-from the RTL of commit 85c30ef. Their sources are the same at ee6722a, where
-only ``snk_spad.sv``, ``snk_spad_bank.sv`` and the scratchpad's checker
-changed, so their rows stand for that commit too.
+The rows hold for the release RTL (commit 503310e). snk_dma, snk_spad_bank
+and snk_spad_xbar were synthesized from it. The other rows were synthesized
+from the RTL of commit 85c30ef (snk_spad_port and snk_spad_arb from ee6722a),
+and synthesis at the release commit gives the same netlists, byte for byte.
+The timing steps of the bank and the crossbar part had not finished when
+these figures were written. The bank's step writes its timing model first,
+which took over half an hour for the bank that now holds the write-data
+select, and the crossbar's step reads that model.
 
 .. list-table:: Full build, pre-layout (ps)
    :header-rows: 1
@@ -131,27 +134,27 @@ changed, so their rows stand for that commit too.
      - 170
      - 1,756
    * - snk_dma
-     - 85c30ef
-     - 144,463
+     - 503310e
+     - 142,832
      - 0
-     - 17
-     - 272.3
+     - 26
+     - 234.8
      - -19.3
-     - 699.9
+     - 693.4
      - -27.7
-     - 49
-     - 787
+     - 67
+     - 762
    * - snk_spad_bank
-     - ee6722a
-     - 14,220
+     - 503310e
+     - 21,202
      - 20
-     - 354
-     - 743.1
-     - -27.1
-     - 1,119.3
-     - -39.9
-     - 3.8
-     - 161
+     - 220
+     - not run
+     - not run
+     - not run
+     - not run
+     - 9.7
+     - 270
    * - snk_spad_port
      - ee6722a
      - 14,525
@@ -175,16 +178,16 @@ changed, so their rows stand for that commit too.
      - 3.8
      - 83
    * - snk_spad_xbar
-     - ee6722a
-     - not finished
+     - 503310e
+     - 672,831
      - 0
-     - none
+     - 43
      - not run
      - not run
      - not run
      - not run
-     - over 3,500
-     - over 17,000
+     - 709
+     - 7,014
    * - snk_ntt
      - 85c30ef
      - 657,136
@@ -324,17 +327,13 @@ any instance that they cannot link, rather than taking it as an empty box.
 Every bank output now comes from a register, so the model has no path through
 a bank.
 
-The crossbar row has no figures on the RTL of commit ee6722a. Its synthesis
-did not finish on the shared 24 GB build machine. Built against the bank
-model it was stopped twice by the machine running out of memory, at 8.4 GB and
-at 14.2 GB. With the banks as black boxes it reached 17.1 GB after 30 minutes
-and was still running at the deadline of this run. On the RTL of commit
-35b8c00 the same part took 7.2 GB. Synthesis reports that about half of the
-part's gates now come from the eight indexed read-modify-writes of the write
-crossbar (``half_write_data`` in ``snk_spad.sv``) and a quarter from the
-return multiplexer. Without its netlist the part's timing step cannot run, so
-``make synth`` fails at that row, and no timing model of the joined
-scratchpad stands in for it.
+On the RTL of commit ee6722a the crossbar part held the write crossbar,
+which ORed the four writers into an array indexed by target, one writer and
+slot after another. Synthesis built that as a chain of eight read-modify-writes
+(about 40 gates), which made half of the part's 3.6 million cells, took 16.7
+GB and missed the period by 583 ps by the estimate. Each bank's slot select now
+picks its write data as one AND-OR of the launched rows, and the crossbar part
+came down to 672,831 cells in 7.0 GB with the estimate met by 43 ps.
 
 Grant path
 ~~~~~~~~~~
@@ -399,10 +398,11 @@ register counts from the clock edge, so it includes the clock-to-output time.
      - 120
      - 120
      -
-   * - Slot select, worst input to an access register (speed build)
+   * - Slot select, worst input to an access register, write data
+       included (speed build)
      -
      -
-     - 400
+     - 462
    * - Setup and clock uncertainty
      - 80
      - 80
@@ -410,7 +410,7 @@ register counts from the clock edge, so it includes the clock-to-output time.
    * - Total, against a period of 2,222
      - 901
      - 1,694
-     - 1,470
+     - 1,532
 
 All figures but three are measured. The wires are the estimate above.
 Each write port's grant enables about 2,340 launch flops (2,304 bits of data
@@ -424,17 +424,13 @@ bank's sleep input still comes from the power controller in the same cycle,
 but it ends at the bank's ready and sleep registers, so it takes one wire and
 no arbiter.
 
-The write data takes a fourth segment, from the launch register through the
-write crossbar and the same 900 ps of wire to a half-bank's data register.
-The crossbar as written ORs the four writers into an array indexed by target,
-one writer and slot after another. Synthesis does not flatten that into one
-AND-OR per half-bank. In a trial by hand on the reduced build (8 banks), built
-against the bank model, the path from ``launch_target`` to a bank's
-``write_data`` passed some 40 gates, 1,827 ps in the timer without wires, and
-the estimate met the period by only 5 ps before any long wire. At the full
-size it cannot also take the wire. A crossbar written per half-bank, as
-an OR of the writers whose launched target names it, would be about six levels
-deep. This is left to the designers.
+The write data takes the third segment too. The launch registers of the four
+write ports (9,216 bits) are broadcast to every bank, and each half-bank's
+slot select ORs in the half of the one launched row whose target names it.
+Its latest input in the speed build is ``launch_target`` into a ``data_q``
+bit, 462 ps. Written before as an indexed OR in the middle of the crossbar, the
+same select was a chain of about 40 gates (1,827 ps in the timer on the
+reduced build, without wires), which could not also take the wire.
 
 The return path has a register at both ends. It takes the clock-to-output
 time, the same 900 ps of wire and the return multiplexer, which has 7 levels

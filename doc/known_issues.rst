@@ -55,17 +55,16 @@ Targets
    * - Core clock, 450 MHz on ASAP7
      - no negative slack
      - Met by the synthesis estimate for every unit of the full build and
-       for the scratchpad's bank, port queue and arbiter (``make synth``,
-       figures and commits in the implementation document). The full build
-       is not laid out. The scratchpad's crossbar part did not finish
-       synthesis on the 24 GB build machine with the current RTL, so it has
-       no figures and ``make synth`` does not complete. With the grant and
-       the bank's ready registered, the grant path's three segments fit on a
-       full-size floorplan by the wire estimate (``make synth-spad-join``):
-       901 ps from a port queue to a launch register, 1,694 ps from a corner
-       bank's ready and 1,470 ps from a launch register to a corner
-       half-bank, against 2,222 ps. The write data's segment does not fit
-       with the write crossbar as it is written (see Weaknesses).
+       every part of the scratchpad (``make synth``, figures and commits in
+       the implementation document). The full build is not laid out. With
+       the grant and the bank's ready registered and the write data picked
+       in each bank, the grant path's three segments fit on a full-size
+       floorplan by the wire estimate (``make synth-spad-join``): 901 ps from
+       a port queue to a launch register, 1,694 ps from a corner bank's ready
+       and 1,532 ps from a launch register to a corner half-bank's access and
+       data registers, against 2,222 ps. The STA columns of the scratchpad's
+       bank and crossbar parts were not run on the release RTL (see
+       Weaknesses).
    * - Layout of the reduced build
      - every net routed, no DRC violation, no negative slack, routed netlist
        equal to the RTL
@@ -163,14 +162,11 @@ Weaknesses
 * The full scratchpad (64 banks of 512 rows) does not synthesize whole on
   the build machine, which runs out of memory, so it is synthesized in parts
   (bank, port, arbiter, and the crossbar with the banks as black boxes).
-* The write crossbar in ``snk_spad.sv`` ORs the four writers into an array
-  indexed by target, one writer and slot after another, and synthesis builds
-  that as a chain. On the reduced build, built against the bank's timing
-  model, its path from ``launch_target`` to a bank's ``write_data`` passed
-  some 40 gates (1,827 ps in the timer without wires), so at the full size
-  it cannot also take the 900 ps wire to a corner bank. It also makes about
-  half of the crossbar part's gates, which has grown past the build
-  machine's memory.
+* The timing step of ``make synth`` was not run to its end on the release
+  RTL for the scratchpad's bank and crossbar parts. The bank's step writes
+  the bank's timing model, for the crossbar's step to read, and took over
+  half an hour now that the bank holds the write-data select. Their rows
+  give the synthesis estimate alone.
 * The random test (rows top-random-s* and top-red-random-s*) draws jobs at
   N = 2^12 only, to keep each row to a few minutes. Its draw is weighted by
   the model's own CAPACITY prediction, so four in five jobs that the model
