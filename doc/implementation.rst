@@ -88,10 +88,10 @@ and the NTT unit) shows a miss of several nanoseconds there that is not a
 logic depth. CPU time and peak memory are those of synthesis alone, as its log
 gives them, with two threads on the shared build machine.
 
-The rows hold for the release RTL (commit 503310e). snk_dma, snk_spad_bank
+The rows hold for the current RTL (commit 503310e). snk_dma, snk_spad_bank
 and snk_spad_xbar were synthesized from it. The other rows were synthesized
 from the RTL of commit 85c30ef (snk_spad_port and snk_spad_arb from ee6722a),
-and synthesis at the release commit gives the same netlists, byte for byte.
+and synthesis at commit 503310e gives the same netlists, byte for byte.
 The timing steps of the bank and the crossbar part had not finished when
 these figures were written. The bank's step writes its timing model first,
 which took over half an hour for the bank that now holds the write-data
@@ -457,15 +457,17 @@ without that cap. Every hold repair keeps a margin of 40 ps
 estimated wires, and with a margin of 10 ps the scratchpad came out 15.6 ps
 short of hold at BC once the detailed routes were extracted.
 
-Every row holds for the release RTL (commit 503310e). The snk_ntt and
+Every row but the first snk_spad row holds for the current RTL (commit
+503310e). The snk_ntt and
 snk_bconv rows were laid out from the RTL of commit 85c30ef, the snk_cmd,
 snk_lanes, snk_auto and snk_pwr rows from that of commit ee6722a, and the
 sequencer's two halves from 85c30ef. None of these units' sources changed
-after those commits, and synthesis of each at the release commit gives a
+after those commits, and synthesis of each at commit 503310e gives a
 netlist identical to the one laid out, byte for byte. The snk_dma row was
-laid out from commit 0bb1213, after the mover's flush fix, and the snk_spad
-row from commit 503310e, after the scratchpad's write-data select moved into
-the banks.
+laid out from commit 0bb1213, after the mover's flush fix. The first snk_spad
+row is the scratchpad of commit ee6722a, with the write data ORed in the
+middle of the crossbar, and the second is the current RTL of commit 503310e,
+with the write-data select in each bank. The second misses, as below.
 
 .. list-table:: Reduced build after routing (ps)
    :header-rows: 1
@@ -527,6 +529,16 @@ the banks.
      - 57.9
      - 343.8
      - 6.8
+     - 0
+     - 0
+     - proved
+   * - snk_spad (current RTL)
+     - not recorded
+     - 2,257,538
+     - -661.2
+     - 26.6
+     - 111.9
+     - -1.1
      - 0
      - 0
      - proved
@@ -677,6 +689,21 @@ register (``launch_target[54]``) into ``g_bank[5].u_bank.g_half[1].data_q[128]``
 and the worst hold path at BC from ``g_bank[3].u_bank.g_half[1].data_q[19]``
 into a macro of the same half-bank. Hold at BC closes with 6.8 ps, the
 smallest margin of the units laid out on the frozen RTL.
+
+On the current RTL the scratchpad misses setup at WC by 661.2 ps and hold
+at BC by 1.1 ps, with every net routed, no DRC violation and its routed
+netlist proved equal to the RTL. The setup path runs from a bank's ready
+register (``g_bank[6].u_bank.ready_q``) through the arbiter to the pop of a
+write port's queue (``g_port[6].u_port.entry_data[254]``), 2,692 ps from the
+register's clock to the data pin. The pop enables the 2,304-bit entries of
+the port's two-entry queue. The same path closed with 56.9 ps to spare on
+the RTL of commit ee6722a, where the four write ports' rows were ORed in the
+middle and did not have to reach every bank, so the miss comes from where the
+placer now puts the port queues against the banks. The hold path runs from a
+half-bank's data register to a macro's write-data pin in the same bank. The
+layout took about 62 minutes of wall time beside other jobs, and the proof 8
+minutes. The fix, a register between the grant and the queue's pop or a
+placement that keeps the port queues beside the arbiter, has not been made.
 
 On the RTL of commit 693b3c3 the NTT unit missed setup at WC by 5.5 ps, on
 the path from ``op_log_n[2]`` to the output ``spad_rd.req_row_b[15]``. On the
@@ -931,7 +958,7 @@ active low.
 Results
 ~~~~~~~
 
-The runs below took the nine netlists synthesized from the release RTL, at
+The runs below took the nine netlists synthesized from the current RTL, at
 commit 503310e, where ``make gate`` ran whole beside the scratchpad's layout.
 CPU time is user and system time together, and memory is the simulator's
 peak resident size. The figures of ``make gate-xstart`` are sums over its

@@ -63,19 +63,24 @@ Targets
        a port queue to a launch register, 1,694 ps from a corner bank's ready
        and 1,532 ps from a launch register to a corner half-bank's access and
        data registers, against 2,222 ps. The STA columns of the scratchpad's
-       bank and crossbar parts were not run on the release RTL (see
+       bank and crossbar parts were not run on the current RTL (see
        Weaknesses).
    * - Layout of the reduced build
      - every net routed, no DRC violation, no negative slack, routed netlist
        equal to the RTL
-     - ``make pnr`` routed every unit with no DRC violation. snk_cmd,
-       snk_dma, snk_spad, snk_ntt, snk_lanes, snk_auto, snk_bconv and snk_pwr
-       close at WC and BC on the release RTL, with their routed netlists
-       proved (commits and figures in the implementation document). The
-       sequencer is laid out as its expander and dispatcher, on RTL unchanged
-       since commit 85c30ef. Both close at WC and BC and are proved equal to
-       their RTL from reset, and their paths to each other are joined at WC
-       with 186.3 ps to spare, without the wire between them.
+     - Not met for snk_spad on the current RTL. ``make pnr`` routed every
+       unit with no DRC violation and proved every routed netlist equal to
+       its RTL. snk_cmd, snk_dma, snk_ntt, snk_lanes, snk_auto, snk_bconv and
+       snk_pwr close at WC and BC on netlists identical to those of the
+       release RTL. The sequencer is laid out as its expander and dispatcher,
+       which close at WC and BC, are proved equal to their RTL from reset,
+       and join at WC with 186.3 ps to spare without the wire between them.
+       snk_spad misses setup at WC by 661.2 ps, from a bank's ready register
+       through the arbiter to the pop of a write port's queue, and hold at
+       BC by 1.1 ps. Its best figure is that of commit ee6722a, before the
+       write data was picked in each bank, which closed with 56.9 ps of
+       setup at WC and 6.8 ps of hold at BC (commits and figures in the
+       implementation document).
    * - Coverage
      - 90% of lines and branches
      - Met. ``make coverage`` gives 99.5% of lines (4,355 of 4,377) and
@@ -87,9 +92,9 @@ Targets
 Not built yet
 -------------
 
-* Release 1.0 is not stated: the layout rows are not all on the current
-  RTL, ``make synth`` has not completed end to end and the scratchpad's grant
-  path is not yet timed after its register stage.
+* Release 1.0 is not stated, because the scratchpad's reduced layout misses
+  on the current RTL (see Targets), and the timing steps of the scratchpad's
+  bank and crossbar parts in ``make synth`` were not run on it.
 
 Weaknesses
 ----------
