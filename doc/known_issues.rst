@@ -72,7 +72,7 @@ Targets
        unit with no DRC violation and proved every routed netlist equal to
        its RTL. snk_cmd, snk_dma, snk_ntt, snk_lanes, snk_auto, snk_bconv and
        snk_pwr close at WC and BC on netlists identical to those of the
-       release RTL. The sequencer is laid out as its expander and dispatcher,
+       current RTL. The sequencer is laid out as its expander and dispatcher,
        which close at WC and BC, are proved equal to their RTL from reset,
        and join at WC with 186.3 ps to spare without the wire between them.
        snk_spad misses setup at WC by 661.2 ps, from a bank's ready register
