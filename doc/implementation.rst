@@ -424,6 +424,12 @@ bank's sleep input still comes from the power controller in the same cycle,
 but it ends at the bank's ready and sleep registers, so it takes one wire and
 no arbiter.
 
+The table has no segment for the pop of a port queue, which the grant also
+drives, into the 2,304-bit entries of a write port's two-entry queue. On the
+reduced layout of the current RTL that path, from a bank's ready register,
+misses the period by 661.2 ps (see Layout of the reduced build), so at the
+full size it needs a register stage or a placement of its own as well.
+
 The write data takes the third segment too. The launch registers of the four
 write ports (9,216 bits) are broadcast to every bank, and each half-bank's
 slot select ORs in the half of the one launched row whose target names it.
