@@ -92,10 +92,9 @@ The rows hold for the current RTL (commit 503310e). snk_dma, snk_spad_bank
 and snk_spad_xbar were synthesized from it. The other rows were synthesized
 from the RTL of commit 85c30ef (snk_spad_port and snk_spad_arb from ee6722a),
 and synthesis at commit 503310e gives the same netlists, byte for byte.
-The timing steps of the bank and the crossbar part had not finished when
-these figures were written. The bank's step writes its timing model first,
-which took over half an hour for the bank that now holds the write-data
-select, and the crossbar's step reads that model.
+The crossbar part's timing step had not finished when these figures were
+written. It reads the bank's timing model, whose writing took over half an
+hour for the bank that now holds the write-data select.
 
 .. list-table:: Full build, pre-layout (ps)
    :header-rows: 1
@@ -149,10 +148,10 @@ select, and the crossbar's step reads that model.
      - 21,202
      - 20
      - 220
-     - not run
-     - not run
-     - not run
-     - not run
+     - 347.6
+     - -27.1
+     - 926.1
+     - -39.6
      - 9.7
      - 270
    * - snk_spad_port
