@@ -63,8 +63,7 @@ Targets
        a port queue to a launch register, 1,694 ps from a corner bank's ready
        and 1,532 ps from a launch register to a corner half-bank's access and
        data registers, against 2,222 ps. The STA columns of the scratchpad's
-       bank and crossbar parts were not run on the current RTL (see
-       Weaknesses).
+       crossbar part were not run on the current RTL (see Weaknesses).
    * - Layout of the reduced build
      - every net routed, no DRC violation, no negative slack, routed netlist
        equal to the RTL
@@ -93,8 +92,8 @@ Not built yet
 -------------
 
 * Release 1.0 is not stated, because the scratchpad's reduced layout misses
-  on the current RTL (see Targets), and the timing steps of the scratchpad's
-  bank and crossbar parts in ``make synth`` were not run on it.
+  on the current RTL (see Targets), and the timing step of the scratchpad's
+  crossbar part in ``make synth`` was not run on it.
 
 Weaknesses
 ----------
@@ -167,11 +166,11 @@ Weaknesses
 * The full scratchpad (64 banks of 512 rows) does not synthesize whole on
   the build machine, which runs out of memory, so it is synthesized in parts
   (bank, port, arbiter, and the crossbar with the banks as black boxes).
-* The timing step of ``make synth`` was not run to its end on the release
-  RTL for the scratchpad's bank and crossbar parts. The bank's step writes
-  the bank's timing model, for the crossbar's step to read, and took over
-  half an hour now that the bank holds the write-data select. Their rows
-  give the synthesis estimate alone.
+* The timing step of ``make synth`` was not run to its end on the current
+  RTL for the scratchpad's crossbar part. It reads the bank's timing model,
+  which took over half an hour to write now that the bank holds the
+  write-data select, and the run was stopped for time. Its row gives the
+  synthesis estimate alone.
 * The random test (rows top-random-s* and top-red-random-s*) draws jobs at
   N = 2^12 only, to keep each row to a few minutes. Its draw is weighted by
   the model's own CAPACITY prediction, so four in five jobs that the model
