@@ -169,7 +169,7 @@ Weaknesses
 * The timing step of ``make synth`` was not run to its end on the current
   RTL for the scratchpad's crossbar part. It reads the bank's timing model,
   which took over half an hour to write now that the bank holds the
-  write-data select, and the run was stopped for time. Its row gives the
+  write-data select, and it had not finished when this was written. Its row gives the
   synthesis estimate alone.
 * The random test (rows top-random-s* and top-red-random-s*) draws jobs at
   N = 2^12 only, to keep each row to a few minutes. Its draw is weighted by
