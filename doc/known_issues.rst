@@ -82,8 +82,8 @@ Targets
        implementation document).
    * - Coverage
      - 90% of lines and branches
-     - Met. ``make coverage`` gives 99.5% of lines (4,355 of 4,377) and
-       98.5% of branches (1,406 of 1,428) over every RTL file, merged from
+     - Met. ``make coverage`` gives 99.5% of lines (4,365 of 4,387) and
+       98.5% of branches (1,412 of 1,434) over every RTL file, merged from
        the unit tests and the top-level Verilator rows on both builds, and
        hits all 63 cover points. The lowest file is snk_seq_layer.sv at
        89.7% of branches.
