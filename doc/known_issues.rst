@@ -108,11 +108,14 @@ Weaknesses
 * A simulator run that reaches the runner's wall-clock limit while it
   compiles its C files leaves the compiler's temporary files in the top
   folder of the clone.
-* A run of ``.ci/run`` took 33 minutes of wall time and 176 CPU-minutes on
-  an 8-core machine that also ran one long simulation: ``make test`` 10
-  minutes, ``make coverage`` 12, ``make mutants`` 8. On a 2-core machine it
-  would take at least 88 minutes by the CPU time alone, close to CI's limit
-  of 120. That was estimated, not measured.
+* A run of ``.ci/run`` on commit 85a686d took 56 minutes of wall time on
+  an 8-core machine that also ran synthesis, a layout and a gate-level run:
+  ``make test`` 23 minutes (7,876 CPU-seconds in its runs), ``make
+  coverage`` 19 (5,328 CPU-seconds) and ``make mutants`` 8. By its CPU time
+  alone a 2-core machine would come near or past CI's limit of 120 minutes.
+  That was estimated, not measured: a run pinned to 2 of the loaded machine's
+  cores ended three long rows at the runner's 900 s limit and says nothing
+  reliable about a quiet 2-core machine.
 * Synthesis lint (``make elab``) warns 42 times that registers behind a
   unit's clock gate read registers clocked on the same edge. The lint takes
   the clock gate as a black box. The wrapper's simulation model makes the
