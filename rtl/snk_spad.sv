@@ -207,8 +207,10 @@ module snk_spad
         launch_addr[p]   <= head_addr[p];
       end
     end
+    // The data register follows the queue head while one is waiting, so the
+    // late grant does not have to reach every data bit.
     for (int w = 0; w < WritePorts; w++) begin
-      if (grant[ReadPorts+w]) begin
+      if (head_valid[ReadPorts+w]) begin
         launch_data[w] <= head_data[ReadPorts+w];
       end
     end

@@ -88,7 +88,7 @@ module snk_spad_port
     end
   end
 
-  // Two-entry queue; entry 0 is the head
+  // Two-entry queue; entry 0 is the head, except for the data
   logic [1:0] entry_valid;
   logic [1:0][1:0][TargetW-1:0] entry_target;
   logic [1:0][1:0][RowBits-1:0] entry_addr;
@@ -130,17 +130,36 @@ module snk_spad_port
     if (head_pop) begin
       entry_target[0] <= entry_target[1];
       entry_addr[0]   <= entry_addr[1];
-      entry_data[0]   <= entry_data[1];
     end
     if (push && !valid_after_pop[0]) begin
       entry_target[0] <= new_target;
       entry_addr[0]   <= new_addr;
-      entry_data[0]   <= req_data;
     end
     if (push && valid_after_pop[0]) begin
       entry_target[1] <= new_target;
       entry_addr[1]   <= new_addr;
-      entry_data[1]   <= req_data;
+    end
+  end
+
+  // Row data stays in the slot it was written to, and two pointers name the
+  // head and the tail. The grant then drives only the head pointer, not a
+  // shift of every data bit, because it arrives late in the cycle.
+  logic head_slot;
+  logic tail_slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_slot <= 1'b0;
+      tail_slot <= 1'b0;
+    end else begin
+      head_slot <= head_slot ^ head_pop;
+      tail_slot <= tail_slot ^ push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      entry_data[tail_slot] <= req_data;
     end
   end
 
@@ -148,7 +167,7 @@ module snk_spad_port
   assign head_valid   = entry_valid[0] && (entry_wait[0] == '0);
   assign head_target  = entry_target[0];
   assign head_addr    = entry_addr[0];
-  assign head_data    = entry_data[0];
+  assign head_data    = entry_data[head_slot];
   assign queue_valid  = entry_valid;
   assign queue_target = entry_target;
 
