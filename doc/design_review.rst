@@ -5,8 +5,8 @@ The architecture was reviewed before any RTL was written, by reviewers who
 worked concrete cases through it: operations meeting on the same state, full
 queues, errors and resets in mid-operation, and the budgets. A second reading
 of the plan later added DR-12 to DR-15, DR-16 records a change made while
-the scoreboard was built, and DR-17 a change made after the full scratchpad
-was timed in parts. Each row below is a fault that was
+the scoreboard was built, DR-17 a change made after the full scratchpad
+was timed in parts, and DR-18 one made after the reduced scratchpad's layout. Each row below is a fault that was
 shown with a failing case, the fix now in the design, and what runs it today.
 Where the covering test does not exist yet, the row says so.
 
@@ -232,3 +232,19 @@ They are in the implementation document and the known issues.
        sum, the layer, key streaming, the NTT speed, sleep_write and reset
        from random state. The segment budgets are estimates until
        ``make synth-spad-join`` is run again.
+   * - DR-18
+     - In the reduced build's routed scratchpad, a bank's registered ready
+       feeds the arbiter, whose grant pops a write port's two-entry queue by
+       shifting its 2,304-bit entries and loads the launch register's data.
+       The grant then selects the next value of 6,912 data flops per write port, and
+       the path missed setup at WC by 661.2 ps (``make pnr``).
+     - high
+     - Each row stays in the queue slot it was written to, and head and tail
+       pointers move instead. The launch register's data loads whenever the
+       port's head is valid, not on the grant. The grant now reaches only
+       the pointers, the small fields and the launch register's valid,
+       targets and addresses. Cycle behaviour is unchanged.
+     - Scratchpad unit tests (unit-spad rows) and the top-level rows, whose
+       records and cycle counts are the same as before the change on
+       top-red-rotsum, top-red-conv, top-red-backpressure and
+       top-red-queue_full.

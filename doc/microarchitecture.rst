@@ -170,7 +170,11 @@ launch register beside the arbiter, which holds the grant, both half-bank
 targets, both row addresses and (on a write port) the row's data, and the
 access register of each half-bank. The launch register is there because the
 banks of the full build lie up to about 2.2 mm from the arbiter, so the
-broadcast to them must start at a flop. Read data comes back through the
+broadcast to them must start at a flop. The grant settles late in the
+cycle, so it does not move row data. A write port's queue keeps each row in
+the slot it was written to and a pop only moves the head pointer, and the
+launch register's data follows the queue's head whenever the head is valid.
+Read data comes back through the
 half-bank's read-data register and the port's response register. A read
 therefore returns five cycles after its grant, in request order per port.
 
