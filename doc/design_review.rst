@@ -236,8 +236,8 @@ They are in the implementation document and the known issues.
      - In the reduced build's routed scratchpad, a bank's registered ready
        feeds the arbiter, whose grant pops a write port's two-entry queue by
        shifting its 2,304-bit entries and loads the launch register's data.
-       The grant then selects the next value of 6,912 data flops per write port, and
-       the path missed setup at WC by 661.2 ps (``make pnr``).
+       The grant then selects the next value of 6,912 data flops per write
+       port, and the path missed setup at WC by 661.2 ps (``make pnr``).
      - high
      - Each row stays in the queue slot it was written to, and head and tail
        pointers move instead. The launch register's data loads whenever the
