@@ -905,7 +905,11 @@ while the domain has work or is busy, and for one cycle after, and is forced
 on during reset. A gated domain holds its state while its clock is off.
 
 A scratchpad bank sleeps while it holds no live data and no access to it is
-waiting. The sleep request is asserted in the third consecutive cycle with
+waiting. An access is waiting from the cycle its micro-op reaches the
+sequencer's dispatcher until its unit takes it, and the regions the micro-op
+names keep the bank live after that.
+The sleep request (``bank_sleep`` of the power controller, which no port
+shows) is asserted in the third consecutive cycle with
 neither, and released in the cycle in which either returns, so a bank that is
 needed again soon does not go to sleep for one idle cycle. An access to a
 sleeping bank is held and the bank wakes. Counted from the cycle in which the
@@ -913,9 +917,14 @@ sleep request is released, a held write reaches its array
 ``snk_pkg::WakeCycles`` + 4 (20) cycles later, and a held read returns its
 data ``snk_pkg::WakeCycles`` + 7 (23) cycles later. A sleep request of one or
 two cycles does not put the bank to sleep, and only holds its accesses for
-as long as it lasts. A memory write that meets a sleeping bank is delayed and
+as long as it lasts. A request of three cycles or more that comes while the
+bank is still waking puts it back to sleep, and the wake starts again from
+the next release. A memory write that meets a sleeping bank is delayed and
 never lost. None of this is visible at
 the ports except as latency and in the performance counters.
+PERF_AWAKE_BANKS counts a bank as awake while both of its arrays are awake,
+so the wake latency counts as asleep and the three cycles before the arrays
+sleep count as awake.
 
 Meeting cases
 -------------

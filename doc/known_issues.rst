@@ -236,14 +236,6 @@ Weaknesses
   the same way the write crossbar's OR for each half-bank must be placed at
   its bank, so that the four write ports' launch registers (9,216 bits) are
   broadcast from the middle rather than 128 half-bank rows of 1,152 bits.
-* A review of the scratchpad's grant-path registers found these gaps in the
-  documents. The wake latency that the interface document gives is counted
-  from the release of the bank's sleep request, which the ports do not show.
-  No document says what a release in the middle of a wake does to the wake
-  count, or whether PERF_AWAKE_BANKS counts the request or the arrays' own
-  state. The microarchitecture document counts a pending or issuing
-  micro-op as an access waiting, which the interface document does not
-  say.
 * ``make gate`` simulates the synthesized netlists, not the routed ones, with
   cell models that have no delays, and checks no unknown payload. Its
   rotation sum is one job of the top-red-rotsum row on one seed. A unit's
