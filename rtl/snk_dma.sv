@@ -60,6 +60,7 @@ module snk_dma
     // Micro-ops and the scratchpad
     snk_uop_if.unit load_uop,
     snk_uop_if.unit store_uop,
+    output logic [1:0] transfer_error,
     snk_spad_wr_if.requester spad_wr,
     snk_spad_rd_if.requester spad_rd,
 
@@ -303,6 +304,17 @@ module snk_dma
       .pack_quiet   (pack_quiet),
       .pack_active  (pack_active)
   );
+
+  // Error responses, told to the sequencer at once rather than at the retire,
+  // so that an abort written after them cannot take the job's code
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      transfer_error <= '0;
+    end else begin
+      transfer_error <= {store_rsp_valid && store_rsp_error,
+                         load_beat_valid && load_beat_ready && load_beat_error};
+    end
+  end
 
   snk_dma_pack #(
       .LANES(LANES),

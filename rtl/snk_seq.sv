@@ -21,6 +21,8 @@ module snk_seq
     snk_uop_if.seq lanes_uop,
     snk_uop_if.seq bconv_uop,
 
+    input logic [1:0] transfer_error,
+
     snk_pwr_if.seq pwr
 );
 
@@ -46,15 +48,16 @@ module snk_seq
       .BANK_ROWS(BANK_ROWS),
       .MAX_LOG_N(MAX_LOG_N)
   ) u_dispatch (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .seq      (seq_if),
-      .load_uop (load_uop),
-      .store_uop(store_uop),
-      .ntt_uop  (ntt_uop),
-      .lanes_uop(lanes_uop),
-      .bconv_uop(bconv_uop),
-      .pwr      (pwr)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .seq           (seq_if),
+      .load_uop      (load_uop),
+      .store_uop     (store_uop),
+      .ntt_uop       (ntt_uop),
+      .lanes_uop     (lanes_uop),
+      .bconv_uop     (bconv_uop),
+      .transfer_error(transfer_error),
+      .pwr           (pwr)
   );
 
 endmodule

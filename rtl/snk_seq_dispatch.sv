@@ -27,6 +27,9 @@ module snk_seq_dispatch
     snk_uop_if.seq lanes_uop,
     snk_uop_if.seq bconv_uop,
 
+    // Error responses of the mover's loads (bit 0) and stores (bit 1)
+    input logic [1:0] transfer_error,
+
     snk_pwr_if.seq pwr
 );
 
@@ -449,6 +452,12 @@ module snk_seq_dispatch
     first_error = ERR_NONE;
     if (entry_valid && !entry_known_unit && !flushing) begin
       first_error = ERR_INTERNAL;
+    end
+    if (transfer_error[1]) begin
+      first_error = ERR_AXI_WR;
+    end
+    if (transfer_error[0]) begin
+      first_error = ERR_AXI_RD;
     end
     for (int u = NumUnits - 1; u >= 0; u--) begin
       if (retire_q[u] && (retire_err_q[u] != ERR_NONE)) begin

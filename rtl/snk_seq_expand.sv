@@ -75,6 +75,11 @@ module snk_seq_expand
 
   assign setup_start = (state == ExIdle) && job.valid;
 
+  // The setup holds its first error from the failing beat on, before its done
+  logic setup_failed;
+
+  assign setup_failed = (state == ExSetup || state == ExCallSetup) && setup_error != ERR_NONE;
+
   // Layer walker
   logic                     walk_start;
   logic                     walk_ready;
@@ -468,7 +473,7 @@ module snk_seq_expand
           (seq.err_valid || job.abort) && !stop_pending) begin
         stop_pending <= 1'b1;
         if (error == ERR_NONE) begin
-          error <= seq.err_valid ? seq.err_code : ERR_ABORT;
+          error <= seq.err_valid ? seq.err_code : setup_failed ? setup_error : ERR_ABORT;
         end
       end
 

@@ -37,15 +37,16 @@ module tb #(
       .QUEUE_DEPTH   (QUEUE_DEPTH),
       .INFLIGHT_DEPTH(INFLIGHT_DEPTH)
   ) u_dut (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .seq      (seq_if),
-      .load_uop (load_uop),
-      .store_uop(store_uop),
-      .ntt_uop  (ntt_uop),
-      .lanes_uop(lanes_uop),
-      .bconv_uop(bconv_uop),
-      .pwr      (pwr)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .seq           (seq_if),
+      .load_uop      (load_uop),
+      .store_uop     (store_uop),
+      .ntt_uop       (ntt_uop),
+      .lanes_uop     (lanes_uop),
+      .bconv_uop     (bconv_uop),
+      .transfer_error(2'b00),
+      .pwr           (pwr)
   );
 
   // Unit models
