@@ -396,6 +396,13 @@ module snk_cmd
     end
   end
 
+  // The sequencer returns a code of the job's own only when the job failed
+  // before the abort reached it, and that code is posted in place of ABORT
+  logic failed_before_abort;
+
+  assign failed_before_abort = stopping && stop_code == ERR_ABORT && state == CtlRun &&
+      job.done_valid && job.done_err != ERR_NONE && job.done_err != ERR_ABORT;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stopping    <= 1'b0;
@@ -409,7 +416,7 @@ module snk_cmd
         stopping   <= 1'b0;
         halted     <= 1'b1;
         error_code <= stop_code;
-      end else if (stop_event && (!stopping || stop_cause == ERR_AXI_WR)) begin
+      end else if (stop_event && (!stopping || stop_cause == ERR_AXI_WR || failed_before_abort)) begin
         // A lost record overrides the first cause, because software never sees that record
         stopping  <= 1'b1;
         stop_code <= stop_cause;
