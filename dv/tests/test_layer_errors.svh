@@ -126,7 +126,8 @@
     doorbell();
     finish_job(jobs[0], 2_000_000, record);
     if (job_irq(jobs[0])) begin
-      wait_irq(200);
+      // The record's write response can take 83 + 119 cycles of this memory, after stalls
+      wait_irq(1000);
       service_irq(host.field_value("IRQ.DONE", 1));
     end
     foreach (jobs[i]) snk_model_free(jobs[i].handle);
