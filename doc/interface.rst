@@ -820,10 +820,13 @@ Abort
 
 Writing one to CTRL.ABORT while the engine is not halted aborts. The running
 job, if any, receives an abort request and ends with the code that the
-sequencer returns (ABORT, or its own code if it had already finished or
-failed). Every job in the queue then gets a CANCELLED record, and the error
-ABORT is posted as above, even when no job was running. An abort written
-while halted has no effect.
+sequencer returns: its own code if it had already finished or failed, else
+ABORT. A job has failed from the cycle after the manager port accepts an
+error response to one of its reads or writes, or after the job meets any
+other error, even though it still drains before its record is written.
+Every job in the queue then gets a CANCELLED record. The failed job's own
+code is posted if it had failed, and ABORT otherwise, even when no job was
+running. An abort written while halted has no effect.
 
 Reset
 -----
@@ -938,7 +941,8 @@ Doorbell while a ring fetch is in flight           The fetch covers the entries 
                                                    are fetched by a later burst. Nothing is lost or fetched twice.
 Abort in the cycle the running job completes       The job's record carries the code the sequencer returned (NONE if
                                                    it finished first). The queue is still cancelled and ABORT posted.
-Abort while a job has already failed               The failed job's code is posted, not ABORT.
+Abort while a job has already failed               The failed job's code is in its record and is posted, not ABORT,
+                                                   also while the job still drains after an error response.
 Register write while a job runs                    CTRL, RING_TAIL, IRQ_ENABLE and IRQ_STATUS take effect. The
                                                    locked registers refuse the write with SLVERR.
 CLEAR_ERROR while not halted                       No effect. It is not remembered.

@@ -281,6 +281,14 @@ change the decision.
 Flush
 -----
 
+A job stops on the first error, on an abort, or when the expander is done.
+The mover tells the dispatcher of every error response as it arrives, on its
+own two wires for loads and stores, rather than waiting for the retire of
+the micro-op, which for a load comes only after its last row. In the same
+way the expander takes a setup read's error from the cycle after its beat.
+The first of an error and an abort to reach the expander gives the job's
+code, so an abort written after a job has failed does not hide the failure.
+
 When a job stops, the sequencer drops its pending micro-ops and raises flush
 to the units. A unit may end its current micro-op early but retires it
 exactly once. A micro-op that was already in a unit's issue slot when the
