@@ -202,13 +202,16 @@ PNR_UNITS ?= $(patsubst snk_seq,$(SEQ_PARTS),$(UNITS))
 # Wall and CPU seconds and the peak resident size of the largest process
 RUN_TIME = /usr/bin/time -f '%e s wall, %U s user, %S s system, %M kB peak'
 UNIT_CLOCKS_snk_dma := clk clk_dp
+# Layout inputs that only one unit reads
+PNR_INPUTS_snk_spad := syn/spad_macros.tcl
 # Synthesis re-encodes the sequencer's state machines, so its proof starts both
 # designs from reset
 UNIT_RESET_snk_seq := rst_n
 PNR_SIGNOFF = $(foreach unit,$(PNR_UNITS),$(SYN_BUILD)/pnr/$(unit)/check.txt $(SYN_BUILD)/pnr/$(unit)/equivalent)
 
 define pnr_unit
-$(SYN_BUILD)/pnr/$(1)/6_final.v: $(SYN_BUILD)/reduced/$(1)/$(1).v syn/config.mk syn/asap7.mk syn/snk_top.sdc
+$(SYN_BUILD)/pnr/$(1)/6_final.v: $(SYN_BUILD)/reduced/$(1)/$(1).v syn/config.mk syn/asap7.mk syn/snk_top.sdc \
+  $(PNR_INPUTS_$(1))
 	mkdir -p $$(@D)
 	cd $$(@D) && MAKEFLAGS= $$(RUN_TIME) -o time.txt make -f $$(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$$(abspath syn/config.mk) UNIT=$(1) UNIT_NETLIST=$$(abspath $$<) \

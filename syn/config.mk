@@ -29,3 +29,11 @@ export TNS_END_PERCENT = 100
 # ended 15.6 ps short of hold at BC after detailed routing.
 export HOLD_SLACK_MARGIN = 40
 export POST_CTS_TCL = $(SYN_DIR)post_cts.tcl
+
+# The scratchpad places its own macros, half-bank by half-bank. Its hold
+# margin is wider because its detailed routes lost up to 56 ps of the hold
+# slack that the last repair saw on global-route estimates.
+ifeq ($(UNIT),snk_spad)
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)spad_macros.tcl
+export HOLD_SLACK_MARGIN = 80
+endif
