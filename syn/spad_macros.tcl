@@ -37,12 +37,15 @@ set pin_channel 8.0
 set pair_gap 2.0
 set strip_gap 10.0
 set edge_margin 10.0
+# Strips stacked without a gap left the router shorting the wires to pins at a
+# macro's top edge against the macro above
+set row_gap 2.0
 set middle_gap 40.0
 
 set pair_width [expr {2 * $macro_width + $pin_channel}]
 set strip_width [expr {$columns * $pair_width + ($columns - 1) * $pair_gap}]
 set strip_rows [expr {$banks / 2}]
-set band [expr {($core_top - $core_bottom - $strip_rows * $macro_height - $middle_gap) / 2.0}]
+set band [expr {($core_top - $core_bottom - $strip_rows * $macro_height - ($strip_rows - 2) * $row_gap - $middle_gap) / 2.0}]
 set corridor [expr {$core_right - $core_left - 2 * $edge_margin - 4 * $strip_width - 2 * $strip_gap}]
 if {$band < 0 || $corridor < 100} {
   error "spad_macros.tcl: core of [expr {$core_right - $core_left}] um is too small for the strips"
@@ -57,9 +60,9 @@ proc snap {value pitch} {
 for {set bank 0} {$bank < $banks} {incr bank} {
   set strip_row [expr {$bank / 2}]
   set left [expr {$bank % 2 == 0}]
-  set y [expr {$core_bottom + $band + $strip_row * $macro_height}]
+  set y [expr {$core_bottom + $band + $strip_row * ($macro_height + $row_gap)}]
   if {$strip_row >= $strip_rows / 2} {
-    set y [expr {$y + $middle_gap}]
+    set y [expr {$y + $middle_gap - $row_gap}]
   }
   set y [snap $y 0.048]
 
