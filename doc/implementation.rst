@@ -460,19 +460,24 @@ so ``syn/post_cts.tcl`` repeats the hold repair after clock tree synthesis
 without that cap. Every hold repair keeps a margin of 40 ps
 (``HOLD_SLACK_MARGIN``). The last repair runs after global routing on
 estimated wires, and with a margin of 10 ps the scratchpad came out 15.6 ps
-short of hold at BC once the detailed routes were extracted.
+short of hold at BC once the detailed routes were extracted. With 40 ps it
+still lost up to 56 ps on a macro's write-data pin, so the scratchpad alone
+keeps 80 ps.
 
-Every row but the first snk_spad row holds for the current RTL (commit
-503310e). The snk_ntt and
+Every row but the two snk_spad rows holds for the current RTL (commit
+b4464fc). The snk_ntt and
 snk_bconv rows were laid out from the RTL of commit 85c30ef, the snk_cmd,
 snk_lanes, snk_auto and snk_pwr rows from that of commit ee6722a, and the
 sequencer's two halves from 85c30ef. None of these units' sources changed
-after those commits, and synthesis of each at commit 503310e gives a
+after those commits, and synthesis of each at commit b4464fc gives a
 netlist identical to the one laid out, byte for byte. The snk_dma row was
-laid out from commit 0bb1213, after the mover's flush fix. The first snk_spad
-row is the scratchpad of commit ee6722a, with the write data ORed in the
-middle of the crossbar, and the second is the current RTL of commit 503310e,
-with the write-data select in each bank. The second misses, as below.
+laid out from commit 0bb1213, after the mover's flush fix. The mover's sources
+are the same at b4464fc and its netlist has the same 87,510 cells, but the
+netlist of that layout was not kept, so it was not compared byte for byte.
+The first snk_spad row is the scratchpad of commit ee6722a, with the write
+data ORed in the middle of the crossbar, and the second is the current RTL of
+commit b4464fc, where the port queue pops by pointer. The second misses, as
+below.
 
 .. list-table:: Reduced build after routing (ps)
    :header-rows: 1
@@ -538,12 +543,12 @@ with the write-data select in each bank. The second misses, as below.
      - 0
      - proved
    * - snk_spad (current RTL)
-     - not recorded
-     - 2,257,538
-     - -661.2
-     - 26.6
-     - 111.9
-     - -1.1
+     - 54,688
+     - 2,221,701
+     - -169.7
+     - 2.9
+     - 520.5
+     - -15.7
      - 0
      - 0
      - proved
@@ -645,6 +650,14 @@ largest single process.
      - 106
      - 245
      - 2.3
+   * - snk_spad
+     - b4464fc
+     - 1,329
+     - 3,328
+     - 6.0
+     - 32
+     - 77
+     - 1.4
    * - snk_lanes
      - ee6722a
      - 670
@@ -695,20 +708,49 @@ and the worst hold path at BC from ``g_bank[3].u_bank.g_half[1].data_q[19]``
 into a macro of the same half-bank. Hold at BC closes with 6.8 ps, the
 smallest margin of the units laid out on the frozen RTL.
 
-On the current RTL the scratchpad misses setup at WC by 661.2 ps and hold
-at BC by 1.1 ps, with every net routed, no DRC violation and its routed
-netlist proved equal to the RTL. The setup path runs from a bank's ready
-register (``g_bank[6].u_bank.ready_q``) through the arbiter to the pop of a
-write port's queue (``g_port[6].u_port.entry_data[254]``), 2,692 ps from the
-register's clock to the data pin. The pop enables the 2,304-bit entries of
-the port's two-entry queue. The same path closed with 56.9 ps to spare on
-the RTL of commit ee6722a, where the four write ports' rows were ORed in the
-middle and did not have to reach every bank, so the miss comes from where the
-placer now puts the port queues against the banks. The hold path runs from a
-half-bank's data register to a macro's write-data pin in the same bank. The
-layout took about 62 minutes of wall time beside other jobs, and the proof 8
-minutes. The fix, a register between the grant and the queue's pop or a
-placement that keeps the port queues beside the arbiter, has not been made.
+On the current RTL (commit b4464fc) the scratchpad misses setup at WC by
+169.7 ps and hold at BC by 15.7 ps, with every net routed, no DRC violation
+and its routed netlist proved equal to the RTL (``make pnr
+PNR_UNITS=snk_spad``). The layout took 1,329 s of wall time with
+``PNR_CORES=4`` and the proof 32 s. The grant path that missed by 661.2 ps on
+commit 503310e now meets, because the grant no longer reaches the queue's
+data. The flow's macro placer spread the eight macros of each half-bank over
+the whole core, so nets inside one half-bank crossed the die. Three of the
+paths below lie in or end in one half-bank, and the other two run between a
+port's pins and its registers, all through long chains of repeaters:
+
+.. list-table:: Setup misses at WC on commit b4464fc (ps)
+   :header-rows: 1
+
+   * - Path
+     - Slack
+   * - ``read_done_q`` to the 144 ``read_data`` enables of one half-bank
+     - -169.7
+   * - Input ``ntt_wr.req_valid`` to the queue entries of its port
+     - -93.9
+   * - ``rsp_data`` register to the output ``bconv_rd.rsp_data[283]``
+     - -78.0
+   * - ``launch_target`` to a half-bank's ``addr_q``
+     - -35.3
+   * - ``addr_q`` to a macro's ``ce_in`` in the same half-bank
+     - -32.5
+
+The hold miss is on a half-bank's ``data_q`` into a macro's write-data pin,
+whose clock arrives 82 ps after the register's clock. The last hold repair
+had reached its 40 ps margin on the global-route estimates, and the same
+pins had at least 193 ps of setup slack at WC, so the repair was limited by
+the margin and not by setup.
+
+For the second layout (commit de8edbd) ``syn/spad_macros.tcl`` places the
+macros itself. Each half-bank is a strip of four columns, whose two row
+macros face each other across an 8 um pin channel, and the strips sit two
+deep on each side of a free middle corridor. The scratchpad's hold margin
+went to 80 ps. On the global-route estimates that layout met setup at WC
+with 6.7 ps and held hold at its margin. The detailed router then left 330
+violations, all on the two lines where the strips of two banks touched, so
+the layout has no extracted timing, no check and no proof. It took 1,846 s.
+Commit 49228fb leaves 2 um between stacked strips, which the floorplan stage
+confirms, but the layout has not been run with it.
 
 On the RTL of commit 693b3c3 the NTT unit missed setup at WC by 5.5 ps, on
 the path from ``op_log_n[2]`` to the output ``spad_rd.req_row_b[15]``. On the
