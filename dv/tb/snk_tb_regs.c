@@ -134,6 +134,11 @@ static const struct named_value constants[] = {
     {"CT_LOG_N", SNK_CT_LOG_N},
     {"CT_LEVEL", SNK_CT_LEVEL},
     {"CT_SCALE", SNK_CT_SCALE},
+    {"CTX_LOG_N", SNK_CTX_LOG_N},
+    {"CTX_TOP", SNK_CTX_TOP},
+    {"CTX_SPECIAL", SNK_CTX_SPECIAL},
+    {"CTX_DNUM", SNK_CTX_DNUM},
+    {"CTX_ALPHA", SNK_CTX_ALPHA},
 };
 
 #define COUNT(table) (sizeof(table) / sizeof((table)[0]))

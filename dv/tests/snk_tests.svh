@@ -19,6 +19,7 @@
 `include "test_rotsum_errors.svh"
 `include "test_queue.svh"
 `include "test_job_errors.svh"
+`include "test_context.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -49,6 +50,7 @@
       "queue_full": test_queue_full();
       "axi_rd_cancel": test_axi_rd_cancel();
       "axi_wr_job": test_axi_wr_job();
+      "context_errors": test_context_errors();
       default: fail("tb", $sformatf("no test named %s", name));
     endcase
   endtask
