@@ -49,6 +49,7 @@ module snk_axi_mem
 );
 
   localparam logic [1:0] RespOkay = 2'b00;
+  localparam logic [1:0] RespExokay = 2'b01;
   localparam logic [1:0] RespSlverr = 2'b10;
   localparam logic [1:0] RespDecerr = 2'b11;
   localparam logic [1:0] BurstIncr = 2'b01;
@@ -98,6 +99,7 @@ module snk_axi_mem
   int unsigned b_stall = 0;
   int unsigned read_jitter = 0;
   int unsigned write_jitter = 0;
+  int unsigned exokay_percent = 0;
   bit check_drain = 1'b1;
   bit check_ready = 1'b1;
   error_range_t error_ranges[$];
@@ -122,6 +124,8 @@ module snk_axi_mem
   longint unsigned bready_stalls = 0;
   longint unsigned r_held_cycles = 0;
   longint unsigned b_held_cycles = 0;
+  longint unsigned exokay_beats = 0;
+  longint unsigned exokay_responses = 0;
 
   burst_t read_queue[$];
   burst_t aw_queue[$];
@@ -181,6 +185,19 @@ module snk_axi_mem
 
   function automatic void clear_error_ranges();
     error_ranges.delete();
+  endfunction
+
+  // A share of successful read beats and write responses answered EXOKAY, which the engine
+  // must take as success
+  function automatic void set_exokay(input int unsigned percent);
+    exokay_percent = percent;
+  endfunction
+
+  function automatic logic [1:0] success_resp(input logic [1:0] resp, input bit is_read);
+    if (resp != RespOkay || !random_source.chance(exokay_percent)) return resp;
+    if (is_read) exokay_beats++;
+    else exokay_responses++;
+    return RespExokay;
   endfunction
 
   // Reads that touch a slow range come back late. Read data stays in order, so every burst
@@ -401,7 +418,7 @@ module snk_axi_mem
           rvalid <= 1'b1;
           rid <= read_queue[0].id;
           rdata <= data;
-          rresp <= read_queue[0].resp;
+          rresp <= success_resp(read_queue[0].resp, 1'b1);
           rlast <= (read_beat + 1 == read_queue[0].beats);
         end else begin
           rvalid <= 1'b0;
@@ -473,7 +490,7 @@ module snk_axi_mem
         if (due && !held) begin
           bvalid <= 1'b1;
           bid <= b_queue[0].id;
-          bresp <= b_queue[0].resp;
+          bresp <= success_resp(b_queue[0].resp, 1'b0);
         end else begin
           bvalid <= 1'b0;
         end

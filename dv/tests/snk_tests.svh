@@ -20,6 +20,7 @@
 `include "test_queue.svh"
 `include "test_job_errors.svh"
 `include "test_context.svh"
+`include "test_exokay.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -51,6 +52,7 @@
       "axi_rd_cancel": test_axi_rd_cancel();
       "axi_wr_job": test_axi_wr_job();
       "context_errors": test_context_errors();
+      "exokay": test_exokay();
       default: fail("tb", $sformatf("no test named %s", name));
     endcase
   endtask
