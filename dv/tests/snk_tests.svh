@@ -21,6 +21,7 @@
 `include "test_job_errors.svh"
 `include "test_context.svh"
 `include "test_exokay.svh"
+`include "test_enable.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -53,6 +54,7 @@
       "axi_wr_job": test_axi_wr_job();
       "context_errors": test_context_errors();
       "exokay": test_exokay();
+      "enable_pause": test_enable_pause();
       default: fail("tb", $sformatf("no test named %s", name));
     endcase
   endtask
