@@ -22,6 +22,7 @@
 `include "test_context.svh"
 `include "test_exokay.svh"
 `include "test_enable.svh"
+`include "test_perf.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -55,6 +56,7 @@
       "context_errors": test_context_errors();
       "exokay": test_exokay();
       "enable_pause": test_enable_pause();
+      "perf_counters": test_perf_counters();
       default: fail("tb", $sformatf("no test named %s", name));
     endcase
   endtask
