@@ -23,6 +23,7 @@
 `include "test_exokay.svh"
 `include "test_enable.svh"
 `include "test_perf.svh"
+`include "test_limits.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -57,6 +58,7 @@
       "exokay": test_exokay();
       "enable_pause": test_enable_pause();
       "perf_counters": test_perf_counters();
+      "layer_limits": test_layer_limits();
       default: fail("tb", $sformatf("no test named %s", name));
     endcase
   endtask
