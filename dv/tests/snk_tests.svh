@@ -24,6 +24,7 @@
 `include "test_enable.svh"
 `include "test_perf.svh"
 `include "test_limits.svh"
+`include "test_degrees.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -59,6 +60,7 @@
       "enable_pause": test_enable_pause();
       "perf_counters": test_perf_counters();
       "layer_limits": test_layer_limits();
+      "ring_degree": test_ring_degree();
       default: fail("tb", $sformatf("no test named %s", name));
     endcase
   endtask
