@@ -25,6 +25,7 @@
 `include "test_perf.svh"
 `include "test_limits.svh"
 `include "test_degrees.svh"
+`include "test_ring_high.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -61,6 +62,7 @@
       "perf_counters": test_perf_counters();
       "layer_limits": test_layer_limits();
       "ring_degree": test_ring_degree();
+      "ring_high": test_ring_high();
       default: fail("tb", $sformatf("no test named %s", name));
     endcase
   endtask
