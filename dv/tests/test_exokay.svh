@@ -1,8 +1,8 @@
 // EXOKAY answers on the memory port are success
 
   task automatic test_exokay();
-    record_t record;
-    job_t jobs[2];
+    job_t jobs[$];
+    job_t job;
     int handle;
     int unsigned slots = (1 << 12) / 2;
 
@@ -22,12 +22,14 @@
     case_set(handle, "conj1", 1);
     case_set(handle, "rescale", 1);
     case_set(handle, "tag", 32'hec00_0001);
-    if (!load_case(handle, CaseBase, jobs[0])) return;
+    if (!load_case(handle, CaseBase, job)) return;
+    jobs.push_back(job);
     handle = new_case(seed_value * 23 + 2);
     setup_rotsum(handle, 2, 2, 1, 1, 1);
     case_set(handle, "rot0", 0);
     case_set(handle, "tag", 32'hec00_0002);
-    if (!load_case(handle, CaseBase + CaseSpacing, jobs[1])) return;
+    if (!load_case(handle, CaseBase + CaseSpacing, job)) return;
+    jobs.push_back(job);
 
     foreach (jobs[i]) begin
       poison_outputs(jobs[i]);
