@@ -60,6 +60,7 @@
       "exokay": test_exokay();
       "enable_pause": test_enable_pause();
       "perf_counters": test_perf_counters();
+      "rotsum_limits": test_rotsum_limits();
       "layer_limits": test_layer_limits();
       "ring_degree": test_ring_degree();
       "ring_high": test_ring_high();

@@ -24,6 +24,75 @@
     note("test_limits", $sformatf("%s: status %0d after %0d cycles", what, record.status, record.cycles));
   endtask
 
+  // R and O at their largest, and F = 2D + O above 12
+  task automatic test_rotsum_limits();
+    job_t jobs[$];
+    job_t job;
+    record_t record;
+    snk_desc desc;
+    int handle;
+    int unsigned slots = (1 << 12) / 2;
+    int unsigned max_rotations = constant("ROTSUM_MAX_ROTATIONS");
+    int unsigned max_outputs = constant("ROTSUM_MAX_OUTPUTS");
+
+    watchdog.set_budget(4_000_000, "rotsum_limits");
+    mem.set_latency(random.range(20, 60), random.range(10, 30));
+    mem.set_stalls(random.range(0, 10), random.range(0, 10), random.range(0, 10), random.range(0, 10),
+                   random.range(0, 10));
+    ring_setup(16);
+    host.write_reg("IRQ_ENABLE", host.field_value("IRQ.DONE", 1) | host.field_value("IRQ.ERROR", 1));
+    set_enable(1);
+
+    // R = 64, O = 1 on one Q limb: three keyed rotations among rotations by 0
+    handle = new_case(seed_value * 41 + 1);
+    setup_rotsum(handle, 0, 1, 1, max_rotations, 1);
+    case_set(handle, "rot7", slots - 1);
+    case_set(handle, "conj31", 1);
+    case_set(handle, "rot50", random.range(1, slots - 2));
+    case_set(handle, "tag", 32'hb100_0001);
+    if (!load_case(handle, CaseBase, job)) return;
+    jobs.push_back(job);
+
+    // R = 1, O = 64, weights after ModDown
+    handle = new_case(seed_value * 41 + 2);
+    setup_rotsum(handle, 0, 1, 1, 1, max_outputs);
+    case_set(handle, "rot0", random.range(1, slots - 1));
+    case_set(handle, "tag", 32'hb100_0002);
+    if (!load_case(handle, CaseBase + CaseSpacing, job)) return;
+    jobs.push_back(job);
+
+    foreach (jobs[i]) begin
+      poison_outputs(jobs[i]);
+      post_job(jobs[i]);
+    end
+    doorbell();
+    finish_jobs(jobs, 2_000_000);
+
+    // R = O = 9 with two digits: F = 2*2 + 9 = 13 needs more key ring than one ring set has.
+    // On the full build the call would fit resident, so only that rule can refuse it there.
+    handle = new_case(seed_value * 41 + 3);
+    setup_rotsum(handle, 3, 2, 2, 9, 9);
+    case_set(handle, "rot4", random.range(1, slots - 1));
+    case_set(handle, "tag", 32'hb100_0003);
+    if (!load_case(handle, CaseBase + 2 * CaseSpacing, job)) return;
+    expect_model_error("F = 13", job, constant("ERR_CAPACITY"));
+
+    // O and R outside 1 to 64 fail the command unit's check
+    desc = new();
+    desc.load(jobs[0].desc);
+    desc.set("DESC_ROTSUM_ROTATIONS", 0, 2);
+    expect_layer_error("R of 0", desc, 32'hb100_0010, constant("ERR_DESC"));
+    desc.set("DESC_ROTSUM_ROTATIONS", max_rotations + 1, 2);
+    expect_layer_error("R above 64", desc, 32'hb100_0011, constant("ERR_DESC"));
+    desc.load(jobs[1].desc);
+    desc.set("DESC_ROTSUM_OUTPUTS", 0, 2);
+    expect_layer_error("O of 0", desc, 32'hb100_0012, constant("ERR_DESC"));
+    desc.set("DESC_ROTSUM_OUTPUTS", max_outputs + 1, 2);
+    expect_layer_error("O above 64", desc, 32'hb100_0013, constant("ERR_DESC"));
+    foreach (jobs[i]) snk_model_free(jobs[i].handle);
+    snk_model_free(job.handle);
+  endtask
+
   // Layers that stop before their first call: LEVEL, and G or m above 64
   task automatic test_layer_limits();
     job_t job;
