@@ -26,6 +26,7 @@
 `include "test_limits.svh"
 `include "test_degrees.svh"
 `include "test_ring_high.svh"
+`include "test_fetch_error.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -64,6 +65,7 @@
       "layer_limits": test_layer_limits();
       "ring_degree": test_ring_degree();
       "ring_high": test_ring_high();
+      "fetch_error_job": test_fetch_error_job();
       default: fail("tb", $sformatf("no test named %s", name));
     endcase
   endtask
