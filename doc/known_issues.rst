@@ -10,8 +10,22 @@ failing the run.
 Failing tests
 -------------
 
-No row of ``dv/tests.txt`` fails today, and ``dv/known_failures.txt`` is
-empty. The hang that top-random-fault-s111 found (a read error on a
+One row of ``dv/tests.txt`` fails today, and ``dv/known_failures.txt`` lists
+it.
+
+* top-red-abort_failed (seed 2): CTRL.ABORT is written while a job that has
+  received a SLVERR or DECERR on its first weight beat is still draining.
+  The interface document says that an abort that meets a job that has
+  already failed leaves the failed job's code, so the record and STATUS.ERROR
+  must be AXI_RD. The engine writes an ABORT record (cycle 92,362, 90,856
+  cycles into the job) and posts ABORT. The abort lands 6 cycles after the
+  error beat, and it lands 306 cycles after it with ``+ABORT_DELAY=300`` with
+  the same result, so the engine takes the abort whenever it comes before the
+  drain ends. Either the engine must keep the job's own code once a read
+  error has arrived, or the interface document must say that a job counts as
+  failed only once it has drained.
+
+The hang that top-random-fault-s111 found (a read error on a
 layer's input limb other than the last) is fixed in the mover's load and
 store units, and the rows top-layer_axi_error and top-red-layer_axi_error
 run that case directly.

@@ -27,6 +27,7 @@
 `include "test_degrees.svh"
 `include "test_ring_high.svh"
 `include "test_fetch_error.svh"
+`include "test_abort_failed.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -66,6 +67,7 @@
       "ring_degree": test_ring_degree();
       "ring_high": test_ring_high();
       "fetch_error_job": test_fetch_error_job();
+      "abort_failed": test_abort_failed();
       default: fail("tb", $sformatf("no test named %s", name));
     endcase
   endtask
