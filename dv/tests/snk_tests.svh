@@ -28,6 +28,7 @@
 `include "test_ring_high.svh"
 `include "test_fetch_error.svh"
 `include "test_abort_failed.svh"
+`include "test_keydir.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -68,6 +69,7 @@
       "ring_high": test_ring_high();
       "fetch_error_job": test_fetch_error_job();
       "abort_failed": test_abort_failed();
+      "keydir_entries": test_keydir_entries();
       default: fail("tb", $sformatf("no test named %s", name));
     endcase
   endtask
