@@ -29,6 +29,7 @@
 `include "test_fetch_error.svh"
 `include "test_abort_failed.svh"
 `include "test_keydir.svh"
+`include "test_irq.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -70,6 +71,7 @@
       "fetch_error_job": test_fetch_error_job();
       "abort_failed": test_abort_failed();
       "keydir_entries": test_keydir_entries();
+      "irq_mask": test_irq_mask();
       default: fail("tb", $sformatf("no test named %s", name));
     endcase
   endtask
