@@ -30,6 +30,7 @@
 `include "test_abort_failed.svh"
 `include "test_keydir.svh"
 `include "test_irq.svh"
+`include "test_shapes.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -72,6 +73,7 @@
       "abort_failed": test_abort_failed();
       "keydir_entries": test_keydir_entries();
       "irq_mask": test_irq_mask();
+      "kernel7": test_kernel7();
       default: fail("tb", $sformatf("no test named %s", name));
     endcase
   endtask

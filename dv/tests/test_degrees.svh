@@ -1,4 +1,4 @@
-// Ring degrees between the directed ones, and the largest kernel
+// Rotation sums at the ring degrees that the other tests skip
 
   // A rotation sum at N = 2^LOG_N (13 or 15) with one special prime: rotation by slots minus 1,
   // then conjugation below 2^15 only to keep the row short, and a rescale
