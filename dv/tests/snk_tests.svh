@@ -74,6 +74,7 @@
       "keydir_entries": test_keydir_entries();
       "irq_mask": test_irq_mask();
       "kernel7": test_kernel7();
+      "gap4": test_gap4();
       default: fail("tb", $sformatf("no test named %s", name));
     endcase
   endtask
