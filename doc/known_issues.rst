@@ -229,6 +229,14 @@ Weaknesses
   directory still return their last word after its valid cycle.
 * Only the scratchpad's testbench meets a sleeping bank on a port other than
   the mover's write port. No top-level test reaches that case.
+* The feature table of the top-level tests (``dv/tests/README.rst``) leaves
+  these cases of the interface document with no test aimed at them: an abort
+  in the cycle in which the running job completes, several stopping causes
+  in one cycle, an IRQ_STATUS write that meets a new event of the same bit,
+  the performance counters' high-word holding register (no test counts past
+  2^32), a packing gap above 4, and kernel 5 in a standard layer. L + 1 + k
+  above 64 cannot be made on its own, because L + 1 and k are each at most
+  32, so its DESC check is not reached from the ports.
 * The top-level bus-error rows (axi_rd_cancel, axi_wr_job) and the full-queue
   row run on the reduced build only. Their header-write checks cover a
   ROTSUM job, and no test fails the header write of a CONV job. The fault
