@@ -21,7 +21,7 @@ it.
   cycles into the job) and posts ABORT. The abort lands 6 cycles after the
   error beat, and it lands 306 cycles after it with ``+ABORT_DELAY=300`` with
   the same result, so the engine takes the abort whenever it comes before the
-  drain ends. Either the engine must keep the job's own code once a read
+  drain ends. The full build fails the same way on seed 1. Either the engine must keep the job's own code once a read
   error has arrived, or the interface document must say that a job counts as
   failed only once it has drained.
 
