@@ -19,6 +19,18 @@
 `include "test_rotsum_errors.svh"
 `include "test_queue.svh"
 `include "test_job_errors.svh"
+`include "test_context.svh"
+`include "test_exokay.svh"
+`include "test_enable.svh"
+`include "test_perf.svh"
+`include "test_limits.svh"
+`include "test_degrees.svh"
+`include "test_ring_high.svh"
+`include "test_fetch_error.svh"
+`include "test_abort_failed.svh"
+`include "test_keydir.svh"
+`include "test_irq.svh"
+`include "test_shapes.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -49,6 +61,20 @@
       "queue_full": test_queue_full();
       "axi_rd_cancel": test_axi_rd_cancel();
       "axi_wr_job": test_axi_wr_job();
+      "context_errors": test_context_errors();
+      "exokay": test_exokay();
+      "enable_pause": test_enable_pause();
+      "perf_counters": test_perf_counters();
+      "rotsum_limits": test_rotsum_limits();
+      "layer_limits": test_layer_limits();
+      "ring_degree": test_ring_degree();
+      "ring_high": test_ring_high();
+      "fetch_error_job": test_fetch_error_job();
+      "abort_failed": test_abort_failed();
+      "keydir_entries": test_keydir_entries();
+      "irq_mask": test_irq_mask();
+      "kernel7": test_kernel7();
+      "gap4": test_gap4();
       default: fail("tb", $sformatf("no test named %s", name));
     endcase
   endtask
