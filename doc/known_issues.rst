@@ -10,20 +10,14 @@ failing the run.
 Failing tests
 -------------
 
-One row of ``dv/tests.txt`` fails today, and ``dv/known_failures.txt`` lists
-it.
-
-* top-red-abort_failed (seed 2): CTRL.ABORT is written while a job that has
-  received a SLVERR or DECERR on its first weight beat is still draining.
-  The interface document says that an abort that meets a job that has
-  already failed leaves the failed job's code, so the record and STATUS.ERROR
-  must be AXI_RD. The engine writes an ABORT record (cycle 92,362, 90,856
-  cycles into the job) and posts ABORT. The abort lands 6 cycles after the
-  error beat, and it lands 306 cycles after it with ``+ABORT_DELAY=300`` with
-  the same result, so the engine takes the abort whenever it comes before the
-  drain ends. The full build fails the same way on seed 1. Either the engine must keep the job's own code once a read
-  error has arrived, or the interface document must say that a job counts as
-  failed only once it has drained.
+No row of ``dv/tests.txt`` fails today, and ``dv/known_failures.txt`` is
+empty. The row top-red-abort_failed found that an abort written while a job
+drained after a read error ended the job with ABORT, although the interface
+document gives such a job its own code. The mover now tells the sequencer of
+each error response as it arrives, and the command unit posts the failed
+job's code. The row passes, as does the same case on the full build
+(top-abort_failed in ``make test-release``) and with the abort written 0, 2
+and 300 cycles after the error beat.
 
 The hang that top-random-fault-s111 found (a read error on a
 layer's input limb other than the last) is fixed in the mover's load and
