@@ -1,0 +1,37 @@
+# Scratchpad port queues and arbiter, wired as in snk_spad with no banks, at 4
+# ports (2 read, 2 write), 2 banks of 4 rows and 8-bit row data.
+# order: no request accepted without a free slot, the head is the oldest
+# request not yet popped with its own targets, addresses and data, a pop only
+# of a valid head whose banks are ready, one grant per half-bank, a write
+# granted before a later request on another port that shares a half-bank
+# with it, waits only for writes queued on other ports and never in a cycle,
+# an eligible head granted within 4 cycles, and a popped port ready in the next
+# cycle. Unbounded (PDR).
+# ready: a full port is ready again within READY_BOUND cycles while every bank
+# is ready, bounded to 34 cycles, at 1-bit data and 2 rows a bank.
+# Planted faults, each on a copy: see the scratchpad proof in the
+# implementation document.
+[tasks]
+order
+ready
+
+[options]
+order: mode prove
+ready: mode bmc
+ready: depth 28
+timeout 600
+
+[engines]
+order: abc pdr
+ready: abc bmc3
+
+[script]
+order: read_slang snk_pkg.sv snk_spad_port.sv snk_spad_arb.sv spad_port_fv.sv --top spad_port_fv
+ready: read_slang -G ORDER=0 -G HEAD_PROGRESS=0 -G READY_BOUND=11 -G DATA_W=1 -G BANK_ROWS=2 snk_pkg.sv snk_spad_port.sv snk_spad_arb.sv spad_port_fv.sv --top spad_port_fv
+prep -top spad_port_fv
+
+[files]
+../rtl/snk_pkg.sv
+../rtl/snk_spad_port.sv
+../rtl/snk_spad_arb.sv
+spad_port_fv.sv
