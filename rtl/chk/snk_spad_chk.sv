@@ -24,14 +24,19 @@ module snk_spad_chk
     input logic [Ports-1:0]               req_half,
     input logic [Ports-1:0][    RowW-1:0] req_data,
 
-    input logic [    Ports-1:0]                   head_valid,
-    input logic [    Ports-1:0][1:0][TargetW-1:0] head_target,
-    input logic [    Ports-1:0]                   grant,
-    input logic [    Ports-1:0]                   launch_valid,
-    input logic [    BANKS-1:0]                   bank_ready,
-    input logic [    BANKS-1:0][1:0]              half_access,
-    input logic [    BANKS-1:0][1:0]              half_awake,
-    input logic [ReadPorts-1:0]                   rsp_valid
+    input logic [    Ports-1:0]                             head_valid,
+    input logic [    Ports-1:0][     1:0][TargetW-1:0]      head_target,
+    input logic [    Ports-1:0][     1:0][RowBits-1:0]      head_addr,
+    input logic [    Ports-1:0][RowW-1:0]                   head_data,
+    input logic [    Ports-1:0][     1:0]                   queue_valid,
+    input logic [    Ports-1:0][     1:0][  Ports-1:0][1:0] entry_wait,
+    input logic [    Ports-1:0]                             grant,
+    input logic [    Ports-1:0]                             launch_valid,
+    input logic [    Ports-1:0][RowW-1:0]                   launch_row,
+    input logic [    BANKS-1:0]                             bank_ready,
+    input logic [    BANKS-1:0][     1:0]                   half_access,
+    input logic [    BANKS-1:0][     1:0]                   half_awake,
+    input logic [ReadPorts-1:0]                             rsp_valid
 );
 
   localparam int unsigned TotalRows = BANKS * BANK_ROWS;
@@ -174,10 +179,17 @@ module snk_spad_chk
     return target;
   endfunction
 
+  function automatic logic [1:0][RowBits-1:0] slot_addr(
+      input logic [SpadRowW-1:0] row, input logic pair, input logic [SpadRowW-1:0] row_b);
+    return {pair ? row_b[RowBits-1:0] : row[RowBits-1:0], row[RowBits-1:0]};
+  endfunction
+
   logic [31:0] now;
   logic [Ports-1:0][1:0] shadow_valid;
   logic [Ports-1:0][1:0][31:0] shadow_stamp;
   logic [Ports-1:0][1:0][1:0][TargetW-1:0] shadow_target;
+  logic [Ports-1:0][1:0][1:0][RowBits-1:0] shadow_addr;
+  logic [Ports-1:0][1:0][RowW-1:0] shadow_data;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -192,12 +204,16 @@ module snk_spad_chk
           left = {1'b0, shadow_valid[p][1]};
           shadow_stamp[p][0]  <= shadow_stamp[p][1];
           shadow_target[p][0] <= shadow_target[p][1];
+          shadow_addr[p][0]   <= shadow_addr[p][1];
+          shadow_data[p][0]   <= shadow_data[p][1];
         end
         shadow_valid[p] <= left;
         if (req_valid[p] && req_ready[p]) begin
           shadow_valid[p][left[0]]  <= 1'b1;
           shadow_stamp[p][left[0]]  <= now;
           shadow_target[p][left[0]] <= decode(req_row[p], req_pair[p], req_row_b[p], req_half[p]);
+          shadow_addr[p][left[0]]   <= slot_addr(req_row[p], req_pair[p], req_row_b[p]);
+          shadow_data[p][left[0]]   <= req_data[p];
         end
       end
     end
@@ -235,6 +251,90 @@ module snk_spad_chk
     a_head_decoded :
     assert property (disable iff (!rst_n) head_valid[p] |->
                      shadow_valid[p][0] && head_target[p] == shadow_target[p][0]);
+
+    // Each port queue holds its requests in order, and takes none while full
+    a_queue_room :
+    assert property (disable iff (!rst_n) req_valid[p] && req_ready[p] |->
+                     !shadow_valid[p][1] || grant[p]);
+
+    a_queue_level :
+    assert property (disable iff (!rst_n) queue_valid[p] == shadow_valid[p]);
+
+    a_head_row :
+    assert property (disable iff (!rst_n) shadow_valid[p][0] |->
+                     head_target[p] == shadow_target[p][0] && head_addr[p] == shadow_addr[p][0]
+                     && head_data[p] == shadow_data[p][0]);
+
+    a_ready_after_pop :
+    assert property (disable iff (!rst_n) grant[p] |=> req_ready[p]);
+
+    // The launch register takes the granted head's row
+    a_launch_data :
+    assert property (disable iff (!rst_n) grant[p] |=> launch_row[p] == $past(head_data[p]));
+
+    // An entry waits only for writes queued on other ports, never for more
+    // than are queued, and never for an entry that waits for it in turn
+    for (genvar e = 0; e < 2; e++) begin : g_entry
+      for (genvar w = 0; w < Ports; w++) begin : g_wait
+        logic mutual;
+
+        always_comb begin
+          mutual = 1'b0;
+          for (int f = 0; f < 2; f++) begin
+            if (f < entry_wait[p][e][w] && queue_valid[w][f] && e < entry_wait[w][f][p]) begin
+              mutual = 1'b1;
+            end
+          end
+        end
+
+        a_wait_queued :
+        assert property (disable iff (!rst_n) queue_valid[p][e] && entry_wait[p][e][w] != 0 |->
+                         w >= ReadPorts && w != p
+                         && entry_wait[p][e][w] <= 2'(queue_valid[w][0]) + 2'(queue_valid[w][1])
+                         && !mutual);
+      end
+    end
+  end
+
+  // Progress while the banks are ready. A head whose banks are ready is
+  // granted within Ports cycles, because the arbiter's first port rotates.
+  // A full port waits at most for its own head and every write queued ahead
+  // of it, each granted within Ports cycles.
+  localparam int unsigned WritePorts = Ports - ReadPorts;
+  localparam int unsigned ReadyBound = (2 * WritePorts + 1) * Ports + 1;
+
+  logic [Ports-1:0] head_eligible;
+  logic [Ports-1:0][7:0] head_wait;
+  logic [Ports-1:0][7:0] ready_wait;
+
+  always_comb begin
+    for (int p = 0; p < Ports; p++) begin
+      head_eligible[p] = head_valid[p] && bank_ready[head_target[p][0][TargetW-1:1]]
+          && bank_ready[head_target[p][1][TargetW-1:1]];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < Ports; p++) begin
+      if (!rst_n || !head_eligible[p] || grant[p]) begin
+        head_wait[p] <= '0;
+      end else if (head_wait[p] != 8'hff) begin
+        head_wait[p] <= head_wait[p] + 1'b1;
+      end
+      if (!rst_n || req_ready[p] || !(&bank_ready)) begin
+        ready_wait[p] <= '0;
+      end else if (ready_wait[p] != 8'hff) begin
+        ready_wait[p] <= ready_wait[p] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < Ports; p++) begin : g_progress
+    a_head_granted :
+    assert property (disable iff (!rst_n) 32'(head_wait[p]) < Ports);
+
+    a_ready_returns :
+    assert property (disable iff (!rst_n) 32'(ready_wait[p]) < ReadyBound);
   end
 
   // Cover points of the test plan
@@ -283,21 +383,35 @@ bind snk_spad snk_spad_chk #(
     .BANKS    (BANKS),
     .BANK_ROWS(BANK_ROWS)
 ) u_spad_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .req_valid   (req_valid),
-    .req_ready   (req_ready),
-    .req_row     (req_row),
-    .req_pair    (req_pair),
-    .req_row_b   (req_row_b),
-    .req_half    (req_half),
-    .req_data    (req_data),
-    .head_valid  (head_valid),
-    .head_target (head_target),
-    .grant       (grant),
+    .clk(clk),
+    .rst_n(rst_n),
+    .req_valid(req_valid),
+    .req_ready(req_ready),
+    .req_row(req_row),
+    .req_pair(req_pair),
+    .req_row_b(req_row_b),
+    .req_half(req_half),
+    .req_data(req_data),
+    .head_valid(head_valid),
+    .head_target(head_target),
+    .head_addr(head_addr),
+    .head_data(head_data),
+    .queue_valid(queue_valid),
+    .entry_wait({
+      g_port[7].u_port.entry_wait,
+      g_port[6].u_port.entry_wait,
+      g_port[5].u_port.entry_wait,
+      g_port[4].u_port.entry_wait,
+      g_port[3].u_port.entry_wait,
+      g_port[2].u_port.entry_wait,
+      g_port[1].u_port.entry_wait,
+      g_port[0].u_port.entry_wait
+    }),
+    .grant(grant),
     .launch_valid(launch_valid),
-    .bank_ready  (bank_ready),
-    .half_access (half_access),
-    .half_awake  (half_awake),
-    .rsp_valid   (rsp_valid)
+    .launch_row(launch_row),
+    .bank_ready(bank_ready),
+    .half_access(half_access),
+    .half_awake(half_awake),
+    .rsp_valid(rsp_valid)
 );
