@@ -1000,3 +1000,139 @@ minutes), before the mover's flush fix and the scratchpad's write-data
 select. On the RTL of commit 85c30ef the one-job rotation sum passed in 59
 minutes of wall time on a loaded machine, with its record after 577,334
 cycles as in the RTL row.
+
+Scratchpad proof
+----------------
+
+The scratchpad's port queues and arbiter have a proof of their own in ``make
+formal`` (job ``spad_port``). Its harness wires four ports, two read and two
+write, to the arbiter the way ``snk_spad`` does, with two banks of four rows
+and 8-bit row data, and nothing behind the grants. Requests are free, except
+that a pair must name two different half-banks, and the bank ready inputs are
+free too. We pick one accepted request freely and follow it through its queue,
+so the head can be compared with it when it gets there. A second request,
+accepted later on another port and sharing a half-bank with the first, checks
+the order between ports when the first one is a write.
+
+.. list-table:: Properties of the scratchpad proof, at commit 6c73efc
+   :header-rows: 1
+   :widths: 50 12 18 20
+
+   * - Property
+     - Task
+     - Result
+     - Assertion in simulation
+   * - A request is accepted only into a free slot, and the queue holds
+       exactly the requests accepted and not yet popped
+     - order
+     - unbounded
+     - a_queue_room, a_queue_level
+   * - The head has the targets, row addresses and data of the oldest request
+       not yet popped
+     - order
+     - unbounded
+     - a_head_row
+   * - A pop happens only to a valid head whose banks are ready
+     - order
+     - unbounded
+     - a_grant_ready
+   * - At most one grant per half-bank in a cycle
+     - order
+     - unbounded
+     - a_one_grant
+   * - A write is granted before every request accepted later on another port
+       that shares a half-bank with it
+     - order
+     - unbounded
+     - a_write_order
+   * - An entry waits only for writes queued on other ports, for no more of
+       them than are queued, and never for an entry that waits for it
+     - order
+     - unbounded
+     - a_wait_queued
+   * - A valid head whose banks are ready is granted within 4 cycles (the
+       number of ports)
+     - order
+     - unbounded
+     - a_head_granted
+   * - A port is ready in the cycle after a pop
+     - order
+     - unbounded
+     - a_ready_after_pop
+   * - While every bank is ready, a port is not ready for at most 10 cycles in
+       a row
+     - ready
+     - bounded, 28 cycles
+     - a_ready_returns
+
+The order task is proved by PDR. The ready task runs at 1-bit data and two
+rows a bank to keep it short, and is a bounded check because PDR gave no
+answer on it in 8 minutes. Its bound is the longest wait found: a bound of 10
+cycles fails at step 18, and 11 holds to 34 cycles.
+
+In simulation the same properties are concurrent assertions in
+``snk_spad_chk`` at the full port count. There the ready bound is the general
+one. A full port waits for its own head and for the writes queued ahead of it
+on other ports, at most two on each, and each of them is granted within one
+turn of the arbiter (8 cycles) once it is eligible. That gives (2 x 4 + 1) x 8
+= 72 cycles at most with the 4 write ports. The checker also asserts that the
+launch register holds the granted head's row in the cycle after the grant
+(``a_launch_data``). The proof leaves this out, because its harness has no
+launch register.
+
+``make formal-spad_port`` took 80 s of CPU time, with 21 s for the order task,
+and 3 minutes of wall time on a loaded 8-core machine.
+
+Each fault below was planted in a copy of the RTL, never in the product, to
+show that the properties can fail. Each was run against the proof and against
+``unit-spad`` in the simulator, and every one failed both, at the property and
+step given.
+
+.. list-table:: Planted faults
+   :header-rows: 1
+   :widths: 22 30 28 20
+
+   * - Line
+     - Fault
+     - Proof
+     - unit-spad
+   * - snk_spad_port, tail pointer
+     - A pop also moves the tail pointer
+     - head data, step 5
+     - a_head_row
+   * - snk_spad_port, head pointer
+     - A pop does not move the head pointer
+     - head data, step 5
+     - a_head_row
+   * - snk_spad_port, ready_q
+     - Readiness ignores this cycle's push, so a full queue takes a request
+     - free slot, step 4
+     - a_queue_room, a_head_row
+   * - snk_spad_port, left_valid
+     - A new request ignores the other ports' pops in the same cycle
+     - wait count, step 4
+     - a_wait_queued, a_ready_returns
+   * - snk_spad_port, new_wait
+     - A request waits for one write fewer than it should
+     - write order, step 8
+     - a_write_order
+   * - snk_spad_arb, grant
+     - The conflict check is dropped
+     - one grant per half-bank, step 3
+     - a_one_grant
+   * - snk_spad_arb, first
+     - The first port does not rotate
+     - head progress, step 7; ready bound, step 15
+     - a_head_granted
+   * - snk_spad_arb, eligible
+     - A port is eligible without a valid head
+     - pop of a valid head, step 1
+     - a_grant_ready and others
+   * - snk_spad_port, ready_q
+     - Readiness ignores the pop when one entry leaves and another enters
+     - ready after a pop, step 4
+     - a_ready_after_pop
+   * - snk_spad_port, ready_q
+     - Readiness stays low in the cycle of every pop
+     - ready bound, step 17
+     - a_ready_after_pop

@@ -159,6 +159,13 @@ Weaknesses
   scratchpad's read latency.
 * The lanes' row queue proof is bounded to 16 cycles on a 4-bit, 8-entry
   instance.
+* The scratchpad proof's ready task is bounded to 28 cycles at 4 ports,
+  because PDR gave no answer on it in 8 minutes. Its other properties are
+  unbounded. It leaves out the banks, the launch register and the return
+  path, and the launch data is checked in simulation only.
+* The arbiter visits every port only when the port count is a power of two,
+  because its rotating index wraps at that width. The scratchpad uses 8
+  ports. This was found by reading the RTL and was not run.
 * A prime table fill while micro-ops are pending is not tested.
 * PERF_DEAD_BANKS counts bank-cycles awake with no live data, including the
   wake window, so the dead-bank target is judged on the testbench's probe,

@@ -7,10 +7,14 @@
 # with it, waits only for writes queued on other ports and never in a cycle,
 # an eligible head granted within 4 cycles, and a popped port ready in the next
 # cycle. Unbounded (PDR).
-# ready: a full port is ready again within READY_BOUND cycles while every bank
-# is ready, bounded to 34 cycles, at 1-bit data and 2 rows a bank.
-# Planted faults, each on a copy: see the scratchpad proof in the
-# implementation document.
+# ready: a full port is not ready for at most 10 cycles in a row while every
+# bank is ready, at 1-bit data and 2 rows a bank. Bounded to 28 cycles, because
+# PDR gave no answer in 8 minutes. A bound of 10 fails at step 18.
+# Planted faults: moving the tail pointer on a pop fails the head data at step
+# 5, readiness that ignores this cycle's push fails the free slot at step 4, a
+# wait of one write too few fails the write order at step 8, and a first port
+# that does not rotate fails head progress at step 7 and the ready bound at
+# step 15.
 [tasks]
 order
 ready
