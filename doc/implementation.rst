@@ -1014,7 +1014,7 @@ so the head can be compared with it when it gets there. A second request,
 accepted later on another port and sharing a half-bank with the first, checks
 the order between ports when the first one is a write.
 
-.. list-table:: Properties of the scratchpad proof, at commit 6c73efc
+.. list-table:: Properties of the scratchpad proof
    :header-rows: 1
    :widths: 50 12 18 20
 
@@ -1080,8 +1080,9 @@ launch register holds the granted head's row in the cycle after the grant
 (``a_launch_data``). The proof leaves this out, because its harness has no
 launch register.
 
-``make formal-spad_port`` took 80 s of CPU time, with 21 s for the order task,
-and 3 minutes of wall time on a loaded 8-core machine.
+On commit f730b41, ``make formal-spad_port`` took 20 s of CPU time for the
+order task and 66 s for the ready task, which run side by side, and 2 minutes
+of wall time on a loaded 8-core machine.
 
 Each fault below was planted in a copy of the RTL, never in the product, to
 show that the properties can fail. Each was run against the proof and against

@@ -165,7 +165,8 @@ Weaknesses
   path, and the launch data is checked in simulation only.
 * The arbiter visits every port only when the port count is a power of two,
   because its rotating index wraps at that width. The scratchpad uses 8
-  ports. This was found by reading the RTL and was not run.
+  ports. At 3 ports the scratchpad proof's harness fails head progress at
+  step 6.
 * A prime table fill while micro-ops are pending is not tested.
 * PERF_DEAD_BANKS counts bank-cycles awake with no live data, including the
   wake window, so the dead-bank target is judged on the testbench's probe,
