@@ -464,8 +464,7 @@ short of hold at BC once the detailed routes were extracted. With 40 ps it
 still lost up to 56 ps on a macro's write-data pin, so the scratchpad alone
 keeps 80 ps.
 
-Every row but the two snk_spad rows holds for the current RTL (commit
-b4464fc). The snk_ntt and
+The rows hold for the RTL of commit b4464fc. The snk_ntt and
 snk_bconv rows were laid out from the RTL of commit 85c30ef, the snk_cmd,
 snk_lanes, snk_auto and snk_pwr rows from that of commit ee6722a, and the
 sequencer's two halves from 85c30ef. None of these units' sources changed
@@ -474,10 +473,7 @@ netlist identical to the one laid out, byte for byte. The snk_dma row was
 laid out from commit 0bb1213, after the mover's flush fix. The mover's sources
 are the same at b4464fc and its netlist has the same 87,510 cells, but the
 netlist of that layout was not kept, so it was not compared byte for byte.
-The first snk_spad row is the scratchpad of commit ee6722a, with the write
-data ORed in the middle of the crossbar, and the second is the current RTL of
-commit b4464fc, where the port queue pops by pointer. The second misses, as
-below.
+The snk_spad row is laid out from the RTL of commit b4464fc, as below.
 
 .. list-table:: Reduced build after routing (ps)
    :header-rows: 1
@@ -533,22 +529,12 @@ below.
      - 0
      - proved, two clocks
    * - snk_spad
-     - 77,131
-     - 2,261,067
-     - 56.9
-     - 57.9
-     - 343.8
-     - 6.8
-     - 0
-     - 0
-     - proved
-   * - snk_spad (current RTL)
      - 54,688
-     - 2,221,701
-     - -169.7
-     - 2.9
-     - 520.5
-     - -15.7
+     - 2,288,179
+     - 75.7
+     - 90.2
+     - 555.1
+     - 21.2
      - 0
      - 0
      - proved
@@ -643,20 +629,12 @@ largest single process.
      - not recorded
      - not recorded
    * - snk_spad
-     - ee6722a
-     - 2,931
-     - 3,018
-     - 6.3
-     - 106
-     - 245
-     - 2.3
-   * - snk_spad
      - b4464fc
-     - 1,329
-     - 3,328
-     - 6.0
-     - 32
-     - 77
+     - 861
+     - 2,017
+     - 5.9
+     - 29
+     - 70
      - 1.4
    * - snk_lanes
      - ee6722a
@@ -700,57 +678,29 @@ largest single process.
      - 0.1
 
 The scratchpad is the largest layout. Its core is about 1.1 mm2 around 128
-macros, and its netlist has 77,131 cells (50,897 on the RTL of commit
-5cd47ae). Hold repair inserts 22,560 buffers at clock tree synthesis and 1,493
-more after global routing. The worst setup path at WC runs from the launch
-register (``launch_target[54]``) into ``g_bank[5].u_bank.g_half[1].data_q[128]``,
-and the worst hold path at BC from ``g_bank[3].u_bank.g_half[1].data_q[19]``
-into a macro of the same half-bank. Hold at BC closes with 6.8 ps, the
-smallest margin of the units laid out on the frozen RTL.
+macros, which ``syn/spad_macros.tcl`` places itself. Each half-bank is a
+strip of four columns whose two row macros face each other across an 8 um
+pin channel. The strips sit two deep on each side of a free middle corridor,
+which takes the ports, the arbiter and the return path, with 2 um between
+stacked strips. The scratchpad keeps a hold margin of 80 ps. Its row was
+laid out from the RTL of commit b4464fc with the layout settings of commit
+49228fb (``make pnr PNR_UNITS=snk_spad``, ``PNR_CORES=4``). The scratchpad's
+sources are the same at the current commit.
 
-On the current RTL (commit b4464fc) the scratchpad misses setup at WC by
-169.7 ps and hold at BC by 15.7 ps, with every net routed, no DRC violation
-and its routed netlist proved equal to the RTL (``make pnr
-PNR_UNITS=snk_spad``). The layout took 1,329 s of wall time with
-``PNR_CORES=4`` and the proof 32 s. The grant path that missed by 661.2 ps on
-commit 503310e now meets, because the grant no longer reaches the queue's
-data. The flow's macro placer spread the eight macros of each half-bank over
-the whole core, so nets inside one half-bank crossed the die. Three of the
-paths below lie in or end in one half-bank, and the other two run between a
-port's pins and its registers, all through long chains of repeaters:
-
-.. list-table:: Setup misses at WC on commit b4464fc (ps)
-   :header-rows: 1
-
-   * - Path
-     - Slack
-   * - ``read_done_q`` to the 144 ``read_data`` enables of one half-bank
-     - -169.7
-   * - Input ``ntt_wr.req_valid`` to the queue entries of its port
-     - -93.9
-   * - ``rsp_data`` register to the output ``bconv_rd.rsp_data[283]``
-     - -78.0
-   * - ``launch_target`` to a half-bank's ``addr_q``
-     - -35.3
-   * - ``addr_q`` to a macro's ``ce_in`` in the same half-bank
-     - -32.5
-
-The hold miss is on a half-bank's ``data_q`` into a macro's write-data pin,
-whose clock arrives 82 ps after the register's clock. The last hold repair
-had reached its 40 ps margin on the global-route estimates, and the same
-pins had at least 193 ps of setup slack at WC, so the repair was limited by
-the margin and not by setup.
-
-For the second layout (commit de8edbd) ``syn/spad_macros.tcl`` places the
-macros itself. Each half-bank is a strip of four columns, whose two row
-macros face each other across an 8 um pin channel, and the strips sit two
-deep on each side of a free middle corridor. The scratchpad's hold margin
-went to 80 ps. On the global-route estimates that layout met setup at WC
-with 6.7 ps and held hold at its margin. The detailed router then left 330
-violations, all on the two lines where the strips of two banks touched, so
-the layout has no extracted timing, no check and no proof. It took 1,846 s.
-Commit 49228fb leaves 2 um between stacked strips, which the floorplan stage
-confirms, but the layout has not been run with it.
+It took three layouts to get there. On the RTL of commit 503310e the grant
+popped a write port's queue by shifting its 2,304-bit entries, and the path
+from a bank's ready register through the arbiter to those entries missed
+setup at WC by 661.2 ps. With the queue popping by pointer (b4464fc) that
+path met, but the flow's own macro placer spread the eight macros of each
+half-bank over the whole core, and the layout missed setup at WC by
+169.7 ps (``read_done_q`` to the 144 ``read_data`` enables of one half-bank)
+and hold at BC by 15.7 ps (a half-bank's ``data_q`` into a macro's
+write-data pin, whose clock arrives 82 ps after the register's). The hold
+repair there had stopped at its 40 ps margin on global-route estimates,
+with at least 193 ps of setup slack on the same pins, so the margin and not
+setup limited it. The second layout, with the scratchpad's own macro
+placement, left 330 router violations where the strips of two banks
+touched. The third, with the strips spaced, is the row above.
 
 On the RTL of commit 693b3c3 the NTT unit missed setup at WC by 5.5 ps, on
 the path from ``op_log_n[2]`` to the output ``spad_rd.req_row_b[15]``. On the

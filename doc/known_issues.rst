@@ -75,24 +75,14 @@ Targets
    * - Layout of the reduced build
      - every net routed, no DRC violation, no negative slack, routed netlist
        equal to the RTL
-     - Not met for snk_spad on the current RTL. ``make pnr`` routed every
-       other unit with no DRC violation and proved every routed netlist equal
-       to its RTL. snk_cmd, snk_ntt, snk_lanes, snk_auto, snk_bconv and
-       snk_pwr close at WC and BC on netlists identical to those of the
-       current RTL, and snk_dma on the same sources. The sequencer is laid
-       out as its expander and dispatcher,
-       which close at WC and BC, are proved equal to their RTL from reset,
-       and join at WC with 186.3 ps to spare without the wire between them.
-       On commit b4464fc snk_spad misses setup at WC by 169.7 ps and hold at
-       BC by 15.7 ps, with every net routed, no DRC violation and its routed
-       netlist proved equal to the RTL, because the flow's macro placer
-       spread each half-bank's macros over the core. A second layout with
-       the scratchpad's own macro placement (commit de8edbd) left 330 router
-       violations where the strips of two banks touched. Commit 49228fb
-       spaces the strips but has not been laid out. Before the write data
-       was picked in each bank (commit ee6722a) the scratchpad closed with
-       56.9 ps of setup at WC and 6.8 ps of hold at BC (commits and figures
-       in the implementation document).
+     - Met by snk_spad, snk_ntt, snk_lanes, snk_auto, snk_bconv and snk_pwr
+       on the current RTL: every net routed, no DRC violation, no negative
+       slack at WC and BC, and every routed netlist proved equal to its RTL
+       (``make pnr``). snk_spad, on its own macro placement, closes with
+       75.7 ps of setup at WC and 21.2 ps of hold at BC. snk_cmd, snk_dma
+       and the sequencer's expander and dispatcher closed on the RTL before
+       commit dac4d39, which changed them, and their layouts on the current
+       RTL are not finished yet.
    * - Coverage
      - 90% of lines and branches
      - Met. ``make coverage`` gives 99.5% of lines (4,365 of 4,387) and
