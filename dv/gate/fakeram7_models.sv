@@ -17,9 +17,17 @@ module snk_fakeram7_model #(
 
   logic [WIDTH-1:0] mem[DEPTH];
 
+  // An unknown enable or write address spoils every word that it may have
+  // written. Skipping the write instead would hide the fault from the run.
   always @(posedge clk) begin
-    if (ce_in === 1'b1 && we_in === 1'b1) begin
+    if (ce_in === 1'b1 && we_in === 1'b1 && !$isunknown(addr_in)) begin
       mem[addr_in] <= wd_in;
+    end else if (ce_in !== 1'b0 && we_in !== 1'b0) begin
+      if ($isunknown(addr_in)) begin
+        foreach (mem[index]) mem[index] <= 'x;
+      end else begin
+        mem[addr_in] <= 'x;
+      end
     end
     rd_out <= (ce_in === 1'b1 && we_in === 1'b0) ? mem[addr_in] : 'x;
   end
