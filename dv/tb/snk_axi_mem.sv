@@ -100,6 +100,9 @@ module snk_axi_mem
   int unsigned write_jitter = 0;
   bit check_drain = 1'b1;
   bit check_ready = 1'b1;
+  // The memory stores an unknown bit as 0, which can match an expected zero. Gate-level runs set
+  // +WRITE_X_CHECK to fail on an unknown byte under a write strobe instead.
+  bit check_write_x = 1'b0;
   error_range_t error_ranges[$];
   window_t write_windows[$];
   slow_range_t slow_ranges[$];
@@ -131,6 +134,8 @@ module snk_axi_mem
   int unsigned write_beat = 0;
 
   snk_rand random_source = new(32'h51ed_270b);
+
+  initial check_write_x = $test$plusargs("WRITE_X_CHECK") != 0;
 
   // Test controls
   function automatic void seed(input int unsigned value);
@@ -273,6 +278,24 @@ module snk_axi_mem
     foreach (write_windows[i])
       if (addr >= write_windows[i].low && addr + BeatBytes - 1 <= write_windows[i].high) return 1'b1;
     return 1'b0;
+  endfunction
+
+  function automatic void check_write_known(input longint unsigned addr, input wbeat_t beat);
+    int unsigned unknown_bytes = 0;
+    int first = -1;
+    if ($isunknown(beat.strobe)) begin
+      fail("axi_mem", $sformatf("write beat at %h has WSTRB %h", addr, beat.strobe));
+      return;
+    end
+    for (int i = 0; i < DATA_W / 8; i++) begin
+      if (beat.strobe[i] && $isunknown(beat.data[8*i+:8])) begin
+        if (first < 0) first = i;
+        unknown_bytes++;
+      end
+    end
+    if (unknown_bytes != 0)
+      fail("axi_mem", $sformatf("write beat at %h has %0d unknown bytes under its strobe, first at %h",
+                                addr, unknown_bytes, addr + first));
   endfunction
 
   // Held payloads for the stability checks
@@ -447,6 +470,8 @@ module snk_axi_mem
         if (!in_write_window(aw_queue[0].addr + write_beat * BeatBytes))
           fail("axi_mem", $sformatf("write to %h outside the regions the job may write",
                                     aw_queue[0].addr + write_beat * BeatBytes));
+        if (aw_queue[0].resp == RespOkay && check_write_x)
+          check_write_known(aw_queue[0].addr + write_beat * BeatBytes, beat);
         if (aw_queue[0].resp == RespOkay)
           snk_tb_mem_write_beat(aw_queue[0].addr + write_beat * BeatBytes, beat.data, beat.strobe);
         write_beats++;
