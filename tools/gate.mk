@@ -43,6 +43,8 @@ GATE_NETLISTS = $(foreach unit,$(UNITS),$(GATE_TOP_DIR)/$(unit)_netlist.v)
 GATE_C_FILES = dv/tb/snk_tb_mem.c dv/tb/snk_tb_model.c dv/tb/snk_tb_regs.c dv/tb/snk_tb_score.c \
   $(MODEL_SOURCES)
 GATE_TOP_SEED ?= 2
+# The memory model fails on unknown bytes under the write strobe
+GATE_TOP_PLUSARGS := +WRITE_X_CHECK
 # The rotation sum runs its first job alone, which is bounded at gate level
 GATE_PLUSARGS_rotsum := +ROTSUM_JOBS=1
 
@@ -59,7 +61,7 @@ gate-top-$(1): $$(GATE_WRAPPERS) dv/gate/top_gate.f dv/gate/fakeram7_models.sv
 	$$(GATE_TIME) -o $$(GATE_TOP_DIR)/$(1)/time.txt \
 	  $$(GATE_SIM) --cache $$(GATE_TOP_DIR)/cache --top tb --seed $$(GATE_TOP_SEED) \
 	  --c-include sw/include --c-include dv/model -f dv/gate/top_gate.f $$(GATE_WRAPPERS) $$(GATE_NETLISTS) \
-	  $$(GATE_C_FILES) +TEST=$(1) +SEED=$$(GATE_TOP_SEED) $$(GATE_PLUSARGS_$(1)) >$$(GATE_TOP_DIR)/$(1)/sim.log 2>&1 || \
+	  $$(GATE_C_FILES) +TEST=$(1) +SEED=$$(GATE_TOP_SEED) $$(GATE_TOP_PLUSARGS) $$(GATE_PLUSARGS_$(1)) >$$(GATE_TOP_DIR)/$(1)/sim.log 2>&1 || \
 	  { tail -20 $$(GATE_TOP_DIR)/$(1)/sim.log; exit 1; }
 	! grep -q '^ERROR' $$(GATE_TOP_DIR)/$(1)/sim.log || { grep -m20 '^ERROR' $$(GATE_TOP_DIR)/$(1)/sim.log; exit 1; }
 	grep -q '^TEST PASSED' $$(GATE_TOP_DIR)/$(1)/sim.log || { tail -20 $$(GATE_TOP_DIR)/$(1)/sim.log; exit 1; }
