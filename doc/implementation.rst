@@ -848,7 +848,10 @@ fewer entries behind it. On the RTL of the freeze commit its record counts
 In the two top-level runs the top level, its clock gates and the QREQn
 synchronizer stay RTL, and the macros take the models in
 ``dv/gate/fakeram7_models.sv``, which give read data only in the cycle after
-a read, as the RAM wrapper's own model does. ``dv/gate/wrap_netlist.py`` puts
+a read, as the RAM wrapper's own model does. A write with an unknown chip
+enable, write enable or address spoils every word that it may have reached
+(all of them for an unknown address), because a skipped write would hide
+the fault. ``dv/gate/wrap_netlist.py`` puts
 each netlist behind its unit's RTL header, so the interfaces of the top level
 connect unchanged. The wrapper fails the run if a control output is unknown
 at any clock edge after the unit's first edge out of reset. A control output
@@ -856,6 +859,14 @@ is one whose name ends in valid, ready, flush, busy, abort, running, irq,
 qaccept_n, qdeny, qactive, clk_en, sleep, awake, work, live, wanted, active
 or quiescent. Payload such as addresses, data, tags and error codes is not
 checked, because it is only read with its valid.
+
+Data written to device memory is the exception. The testbench's memory
+stores an unknown bit as 0, which could match an expected zero, so
+``make gate`` passes ``+WRITE_X_CHECK`` and the memory then fails the run on
+an unknown write strobe or an unknown byte under the strobe. The RTL run of
+the one-job rotation sum with this plusarg and one data byte forced unknown
+for 50 cycles failed at the first such beat, and it passes without the
+force.
 
 The cell models have no delays, and the clock gates are RTL, so a gated clock
 rises a delta cycle after ``clk``. To keep a unit on a gated clock from
@@ -897,7 +908,7 @@ random traffic can reach. The sequencer, for example, never issues a
 micro-op there.
 
 Every run prints the checked outputs that it never drove high. The table
-lists them for the runs at the freeze commit. Note that ``qaccept_n`` is
+lists them for the runs at commit b4464fc. Note that ``qaccept_n`` is
 active low.
 
 .. list-table:: Checked control outputs never driven high
@@ -963,11 +974,14 @@ active low.
 Results
 ~~~~~~~
 
-The runs below took the nine netlists synthesized from the current RTL, at
-commit 503310e, where ``make gate`` ran whole beside the scratchpad's layout.
-CPU time is user and system time together, and memory is the simulator's
-peak resident size. The figures of ``make gate-xstart`` are sums over its
-nine runs, and its peak is the largest of them (the sequencer).
+The runs below took the nine netlists synthesized from the RTL of commit
+b4464fc, with the macro models and the write check of commit a05386f.
+``make gate`` ran whole on one core of the shared build machine in 40
+minutes, with the netlists already built. CPU time is user and system time
+together, and memory is the simulator's peak resident size. The figures of
+``make gate-xstart`` are sums over its nine runs, and its peak is the largest
+of them (the sequencer). Wall time exceeds CPU time where the core was
+shared.
 
 .. list-table::
    :header-rows: 1
@@ -980,22 +994,31 @@ nine runs, and its peak is the largest of them (the sequencer).
      - Peak memory
    * - ``make gate-xstart``
      - passed, all nine units
-     - 58 s
-     - 45 s
-     - 0.56 GB
+     - 49 s
+     - 44 s
+     - 0.51 GB
    * - ``make gate-top-regs``
      - passed
-     - 15 s
-     - 17 s
-     - 1.13 GB
+     - 44 s
+     - 40 s
+     - 1.25 GB
    * - ``make gate-top-rotsum``
      - passed, both outputs equal to the model, record after 580,797 cycles
        at 1,163,995 ns as in the RTL run of the same job
-     - 28 min
-     - 29 min
-     - 1.74 GB
+     - 39 min
+     - 33 min
+     - 1.39 GB
 
-The same target passed at commit 2d9a8e4 on the RTL of commit ee6722a (30
+The RTL run of the same job (row top-red-rotsum with ``+ROTSUM_JOBS=1``)
+gave the same record on commit b4464fc. That commit changed how the
+scratchpad's port queue holds its rows but not its cycle behaviour, and the
+record is also the one of commit 503310e.
+
+An earlier run on the same netlists, with the previous macro models and no
+write check, also passed. It took 38 minutes with the synthesis of the nine
+units, of which the rotation sum took 31. The same target passed at commit
+503310e, before the change to the port queue, with the rotation sum in 28
+minutes. It also passed at commit 2d9a8e4 on the RTL of commit ee6722a (30
 minutes), before the mover's flush fix and the scratchpad's write-data
 select. On the RTL of commit 85c30ef the one-job rotation sum passed in 59
 minutes of wall time on a loaded machine, with its record after 577,334

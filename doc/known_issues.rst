@@ -245,7 +245,8 @@ Weaknesses
   micro-op as an access waiting, which the interface document does not
   say.
 * ``make gate`` simulates the synthesized netlists, not the routed ones, with
-  cell models that have no delays, and checks no unknown payload. Its
+  cell models that have no delays. It checks no unknown payload except the
+  bytes written to device memory. Its
   rotation sum is one job of the top-red-rotsum row on one seed. A unit's
   netlist alone takes random inputs that follow no protocol beyond replies
   to its own requests, so it reaches only shallow states (the sequencer
