@@ -256,7 +256,8 @@ Weaknesses
   its bank, so that the four write ports' launch registers (9,216 bits) are
   broadcast from the middle rather than 128 half-bank rows of 1,152 bits.
 * ``make gate`` simulates the synthesized netlists, not the routed ones, with
-  cell models that have no delays, and checks no unknown payload. Its
+  cell models that have no delays. It checks no unknown payload except the
+  bytes written to device memory. Its
   rotation sum is one job of the top-red-rotsum row on one seed. A unit's
   netlist alone takes random inputs that follow no protocol beyond replies
   to its own requests, so it reaches only shallow states (the sequencer
