@@ -88,10 +88,13 @@ and the NTT unit) shows a miss of several nanoseconds there that is not a
 logic depth. CPU time and peak memory are those of synthesis alone, as its log
 gives them, with two threads on the shared build machine.
 
-The rows hold for the current RTL (commit 503310e). snk_dma, snk_spad_bank
-and snk_spad_xbar were synthesized from it. The other rows were synthesized
-from the RTL of commit 85c30ef (snk_spad_port and snk_spad_arb from ee6722a),
-and synthesis at commit 503310e gives the same netlists, byte for byte.
+snk_cmd, snk_seq and snk_dma were synthesized from commit 496593c, which
+holds their changes for a transfer error that comes before an abort.
+snk_spad_bank and snk_spad_xbar were synthesized from commit 503310e. The
+other rows were synthesized from the RTL of commit 85c30ef (snk_spad_port and
+snk_spad_arb from ee6722a), and synthesis at commit 503310e gives the same
+netlists, byte for byte. The sources of snk_ntt, snk_lanes, snk_auto,
+snk_bconv and snk_pwr have not changed since commit 85c30ef.
 The crossbar part's timing step had not finished when these figures were
 written. It reads the bank's timing model, whose writing took over half an
 hour for the bank that now holds the write-data select.
@@ -111,38 +114,38 @@ hour for the bank that now holds the write-data select.
      - CPU time (s)
      - Peak memory (MB)
    * - snk_cmd
-     - 85c30ef
-     - 40,985
+     - 496593c
+     - 40,980
      - 0
-     - 2
-     - 211.9
+     - 24
+     - 229.7
      - -34.7
-     - 663.8
+     - 758.3
      - -33.6
-     - 10
-     - 277
+     - 8.9
+     - 285
    * - snk_seq
-     - 85c30ef
-     - 329,928
+     - 496593c
+     - 330,629
      - 16
-     - 20
-     - 135.9
+     - 94
+     - 177.4
      - -80.0
-     - 832.9
+     - 856.8
      - -80.0
-     - 170
-     - 1,756
+     - 188
+     - 1,730
    * - snk_dma
-     - 503310e
-     - 142,832
+     - 496593c
+     - 144,226
      - 0
-     - 26
-     - 234.8
-     - -19.3
-     - 693.4
-     - -27.7
-     - 67
-     - 762
+     - 3
+     - 192.3
+     - -24.2
+     - 706.5
+     - -29.0
+     - 42
+     - 782
    * - snk_spad_bank
      - 503310e
      - 21,202
@@ -248,7 +251,10 @@ by the estimate. The crossbar part has no figures on this RTL, as the next
 section explains. The NTT unit, the lanes and the converter came out cell for
 cell as at their last RTL changes (commits 7f1ee2b and a526101), with the same
 figures. The sequencer has grown from 139,145 cells at commit e65341b to
-329,928, because the dispatcher's queues are now 32 deep. The margins of the
+330,629, because the dispatcher's queues are now 32 deep. The mover's
+margin fell from 26 ps at commit 503310e to 3 ps at commit 496593c on the
+same kind of path, from its write buffer's control registers to
+``m_axi_wdata``. Its two new error registers are not on it. The margins of the
 datapath units are small because synthesis trades any spare time for area, and
 it reports that a build for speed would leave some 600 ps in each of them.
 Earlier, at commit e65341b, the NTT unit missed by 163 ps, the lanes by 245 ps

@@ -174,6 +174,10 @@ Weaknesses
   which took over half an hour to write now that the bank holds the
   write-data select, and it had not finished when this was written. Its row gives the
   synthesis estimate alone.
+* The mover meets the clock in the full build by 3 ps of the synthesis
+  estimate at commit 496593c, on a path from its write buffer to
+  ``m_axi_wdata``. The full build is not laid out, so that margin is not
+  confirmed by a layout.
 * The random test (rows top-random-s* and top-red-random-s*) draws jobs at
   N = 2^12 only, to keep each row to a few minutes. Its draw is weighted by
   the model's own CAPACITY prediction, so four in five jobs that the model
