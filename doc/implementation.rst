@@ -906,7 +906,7 @@ random traffic can reach. The sequencer, for example, never issues a
 micro-op there.
 
 Every run prints the checked outputs that it never drove high. The table
-lists them for the runs at commit b4464fc. Note that ``qaccept_n`` is
+lists them for the runs at commits b4464fc and 9429f6b, which agree. Note that ``qaccept_n`` is
 active low.
 
 .. list-table:: Checked control outputs never driven high
@@ -971,6 +971,14 @@ active low.
 
 Results
 ~~~~~~~
+
+``make gate`` passes on commit 9429f6b, whose RTL is that of commit 1edc2ef,
+where the mover reports error responses at once. It ran in 1,549 s of wall
+time with the synthesis of the nine units, on three cores of the shared build
+machine. gate-top-rotsum took 1,356 s of wall time, 1,484 s of CPU time and
+1.47 GB, and its record again came after 580,797 cycles, with both outputs
+equal to the model. Every run gave the same never-high lists as the runs of
+commit b4464fc below.
 
 The runs below took the nine netlists synthesized from the RTL of commit
 b4464fc, with the macro models and the write check of commit a05386f.
