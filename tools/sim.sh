@@ -41,6 +41,14 @@ jobs=${SIM_BUILD_JOBS:-$(nproc)}
 # Extra Verilator options of a build, such as the coverage counters
 read -r -a verilator_extra <<<"${SIM_VERILATOR_OPTIONS:-}"
 
+# Poppy starts a simulation thread per core unless told otherwise. With one run
+# per core, as the test runner schedules them, those threads only contend: the
+# reduced strided layer took 104 CPU-s on one thread and 140 on eight over two cores.
+poppy_threads=()
+if [[ "${SIM_THREADS:-0}" -gt 0 ]]; then
+  poppy_threads=(--threads "$SIM_THREADS")
+fi
+
 case "$simulator:$step" in
   sim:build | poppy:build)
     # Poppy compiles at every run in a few seconds; this catches a compile error once
@@ -52,7 +60,7 @@ case "$simulator:$step" in
     if [[ -n "$random_start" ]]; then
       start_options=(--two-state=random:"$seed" --two-state-module "$random_start")
     fi
-    poppy sim --top "$top" --seed "$seed" \
+    poppy sim "${poppy_threads[@]}" --top "$top" --seed "$seed" \
       --c-include "$root/sw/include" --c-include "$root/dv/model" \
       "${start_options[@]}" "${params[@]}" "${defines[@]}" -f "$file_list" "${c_files[@]}" \
       "${plusargs[@]}" +SEED="$seed"
