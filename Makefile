@@ -37,14 +37,15 @@ test-release:
 MODEL_SOURCES := dv/model/snk_model.c dv/model/snk_ckks.c dv/model/snk_image.c dv/model/snk_dpi.c
 
 # Reference model self-checks, its NTT against galois and the accuracy layer against NumPy
+# (the self-checks run once, inside pytest, which also reads their summary)
 test-model:
 	mkdir -p $(BUILD)/model
 	gcc -std=c99 -O2 -Wall -Wextra -Werror -o $(BUILD)/model/snk_model_check \
 	  $(MODEL_SOURCES) dv/model/snk_model_main.c -lm
-	$(BUILD)/model/snk_model_check check
 	SNK_MODEL_BIN=$(abspath $(BUILD))/model/snk_model_check $(PYTHON) -m pytest -q dv/model
 
-# The accuracy layer on the engine against NumPy, outside make test (one to two hours)
+# The accuracy layer on the engine against NumPy, outside make test (one to two hours).
+# It runs alone, so the simulator takes every core, and the limit stays on wall-clock time.
 ACCURACY_BUILD := build/accuracy
 ACCURACY_ROW ?= top-accuracy
 ACCURACY_TIMEOUT ?= 14400
@@ -53,7 +54,8 @@ accuracy:
 	mkdir -p $(ACCURACY_BUILD)
 	rm -f $(ACCURACY_BUILD)/$(ACCURACY_ROW).txt
 	$(PYTHON) dv/run_tests.py --list dv/tests_accuracy.txt --known /dev/null --build $(ACCURACY_BUILD) \
-	  --only '^$(ACCURACY_ROW)$$' --jobs 1 --timeout $(ACCURACY_TIMEOUT)
+	  --only '^$(ACCURACY_ROW)$$' --jobs 1 --sim-threads 0 --timeout $(ACCURACY_TIMEOUT) \
+	  --wall-timeout $(ACCURACY_TIMEOUT)
 	grep -h "test_accuracy" $(ACCURACY_BUILD)/$(ACCURACY_ROW)/run.log
 	$(PYTHON) dv/model/accuracy.py $(ACCURACY_BUILD)/$(ACCURACY_ROW).txt
 

@@ -13,7 +13,8 @@ import sys
 import time
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
-from run_tests import FAIL_PATTERNS, PASS_PATTERN, Runner, read_known, read_list, read_times  # noqa: E402
+from run_tests import (FAIL_PATTERNS, PASS_PATTERN, Runner, add_limit_arguments, finish_arguments,  # noqa: E402
+                       read_known, read_list, read_times)
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 
@@ -160,17 +161,13 @@ def main():
     parser.add_argument("--exclusions", default="dv/coverage_exclusions.txt")
     parser.add_argument("--rtl", action="append", help="file list of the measured RTL (default rtl/snk_rtl.f)")
     parser.add_argument("--build", default="build/coverage")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2, help="builds and runs at once")
-    parser.add_argument("--build-jobs", type=int, default=0, help="compiler jobs of one build (default jobs/2)")
-    parser.add_argument("--build-timeout", type=int, default=3600, help="seconds for one build")
-    parser.add_argument("--timeout", type=int, default=900, help="seconds for one run")
+    add_limit_arguments(parser)
     parser.add_argument("--times", default="dv/test_times.txt", help="CPU seconds of an earlier run, for the order")
     parser.add_argument("--target", type=float, default=90.0, help="percent of all lines and of all branches")
     parser.add_argument("--report-only", action="store_true",
                         help="summarize the data that the selected rows left, without running them")
     args = parser.parse_args()
-    if args.build_jobs <= 0:
-        args.build_jobs = max(1, args.jobs // 2)
+    finish_arguments(args)
 
     start = time.time()
     lists = args.list or ["dv/tests.txt"]

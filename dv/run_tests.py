@@ -19,9 +19,14 @@ LOG_LIMIT = 64 << 20
 FAIL_PATTERNS = re.compile(r"TEST FAILED|%Error|^ERROR|Assertion failed|^FAIL\b|^[\w-]+: FAIL(ED)?\b|Error:", re.MULTILINE)
 PASS_PATTERN = re.compile(r"^(TEST PASSED|PASS\b|[\w-]+: PASS(ED)?\b)", re.MULTILINE)
 
+CLOCK_TICKS = os.sysconf("SC_CLK_TCK")
+
 # Costs in seconds of work not yet measured
 DEFAULT_RUN_COST = 60.0
 DEFAULT_BUILD_COST = {"verilator": 600.0}
+
+# Cores this process may use, which under a CPU set or taskset is fewer than the machine has
+CORES = len(os.sched_getaffinity(0))
 
 
 def read_list(path):
@@ -87,13 +92,29 @@ class Task:
         self.priority = cost
 
 
-def run_logged(command, log, timeout, env=None):
-    """Run a command into a log; returns (exit code or None past the limit, CPU seconds)."""
+def session_cpu(session):
+    """CPU seconds so far of every live process in a session, with the children each has reaped."""
+    ticks = 0
+    for stat in pathlib.Path("/proc").glob("[0-9]*/stat"):
+        try:
+            text = stat.read_text()
+        except OSError:
+            continue
+        fields = text[text.rindex(")") + 2:].split()
+        if int(fields[3]) == session:
+            ticks += sum(int(field) for field in fields[11:15])
+    return ticks / CLOCK_TICKS
+
+
+def run_logged(command, log, timeout, env=None, cpu_timeout=0):
+    """Run a command into a log, held to timeout wall-clock seconds and, if given, to
+    cpu_timeout CPU seconds; returns (exit code or None past a limit, CPU seconds)."""
     with open(log, "w") as output:
         # A process group of its own, so a time-out also ends the compilers or the simulator
         process = subprocess.Popen(command, cwd=ROOT, stdout=output, stderr=subprocess.STDOUT,
                                    start_new_session=True, env=env)
         stopped = []
+        used = []
         done = threading.Event()
 
         # An assertion that fires on every cycle can write gigabytes, which the
@@ -103,6 +124,9 @@ def run_logged(command, log, timeout, env=None):
             while not done.wait(1.0):
                 if time.time() - start > timeout:
                     stopped.append(f"wall-clock limit of {timeout} s reached")
+                elif cpu_timeout and session_cpu(process.pid) > cpu_timeout:
+                    stopped.append(f"CPU-time limit of {cpu_timeout} s reached")
+                    used.append(cpu_timeout)
                 elif os.path.getsize(log) > LOG_LIMIT:
                     stopped.append(f"log size limit of {LOG_LIMIT} bytes reached")
                 else:
@@ -119,7 +143,8 @@ def run_logged(command, log, timeout, env=None):
         done.set()
         watcher.join()
         process.returncode = os.waitstatus_to_exitcode(status)
-    cpu = usage.ru_utime + usage.ru_stime
+    # A killed run's own children are never reaped, so their time is not in its usage
+    cpu = max([usage.ru_utime + usage.ru_stime, *used])
     if stopped:
         with open(log, "a") as output:
             output.write(f"\n{stopped[0]}\n")
@@ -224,7 +249,12 @@ class Runner:
             ok, cpu = False, 0.0
         else:
             command = ["tools/sim.sh", "run", simulator, str(config.folder), top, seed, file_list, *words]
-            code, cpu = run_logged(command, log, self.args.timeout)
+            # The limit is on CPU time, which a loaded machine does not stretch, with a
+            # wall-clock limit behind it for a run that stops using the CPU
+            threads = self.args.sim_threads
+            env = dict(os.environ, SIM_THREADS=str(threads))
+            cpu_limit = self.args.timeout * (threads if threads > 0 else CORES)
+            code, cpu = run_logged(command, log, self.args.wall_timeout, env, cpu_limit)
             output = log.read_text(errors="replace")
             ok = code == 0 and bool(PASS_PATTERN.search(output)) and not FAIL_PATTERNS.search(output)
         self.report(name, ok, time.time() - start, cpu, log)
@@ -250,22 +280,35 @@ class Runner:
                 print("\n".join("        " + line for line in tail), flush=True)
 
 
+def add_limit_arguments(parser):
+    parser.add_argument("--jobs", type=int, default=CORES, help="builds and runs at once")
+    parser.add_argument("--build-jobs", type=int, default=0, help="compiler jobs of one build (default jobs/2)")
+    parser.add_argument("--sim-threads", type=int, default=1,
+                        help="simulator threads of one run (0: the simulator's own choice, one per core)")
+    parser.add_argument("--timeout", type=int, default=900, help="CPU seconds for one run per simulator thread")
+    parser.add_argument("--wall-timeout", type=int, default=0, help="wall-clock seconds for one run (default 4 x timeout)")
+    parser.add_argument("--build-timeout", type=int, default=3600, help="wall-clock seconds for one build")
+
+
+def finish_arguments(args):
+    if args.build_jobs <= 0:
+        args.build_jobs = max(1, args.jobs // 2)
+    if args.wall_timeout <= 0:
+        args.wall_timeout = 4 * args.timeout
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", default="dv/tests.txt")
     parser.add_argument("--known", default="dv/known_failures.txt")
     parser.add_argument("--build", default="build/tests")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2, help="builds and runs at once")
-    parser.add_argument("--build-jobs", type=int, default=0, help="compiler jobs of one build (default jobs/2)")
-    parser.add_argument("--timeout", type=int, default=900, help="seconds for one run")
-    parser.add_argument("--build-timeout", type=int, default=3600, help="seconds for one build")
+    add_limit_arguments(parser)
     parser.add_argument("--times", default="dv/test_times.txt", help="CPU seconds of an earlier run, for the order")
     parser.add_argument("--save-times", default="", help="write this run's CPU seconds here")
     parser.add_argument("--only", default="", help="regular expression on test names")
     parser.add_argument("--simulators", default="sim verilator", help="simulator column values to run")
     args = parser.parse_args()
-    if args.build_jobs <= 0:
-        args.build_jobs = max(1, args.jobs // 2)
+    finish_arguments(args)
 
     simulators = args.simulators.split()
     rows = [row for row in read_list(args.list) if re.search(args.only, row[0]) and row[1] in simulators]

@@ -74,7 +74,7 @@ def run_test(work, name, timeout):
                                 check=False).returncode
     log = work / "build" / "tests" / name / "run.log"
     log_text = log.read_text(errors="replace") if log.exists() else ""
-    if re.search(r"wall-clock limit of \d+ s reached", log_text):
+    if re.search(r"(wall-clock|CPU-time) limit of \d+ s reached", log_text):
         state = "timeout"
     elif returncode != 0:
         state = "failed"
@@ -111,7 +111,7 @@ def run_mutant(row, tree, build, tests, timeout):
         return row, "nobuild", error, 0.0
 
     # A cycle watchdog in the testbench is a failure of the test, so a kill; only the
-    # wall-clock limit of the runner counts as a time-out
+    # time limit of the runner (CPU or wall clock) counts as a time-out
     state, seconds, note = run_test(work, row["test"], timeout)
     state = {"failed": "killed", "passed": "survived"}.get(state, state)
     if state == "killed":
@@ -141,7 +141,7 @@ def main():
     parser.add_argument("--rev", default="HEAD", help="commit whose tree is mutated")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=3)
-    parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit of one run in seconds")
+    parser.add_argument("--timeout", type=int, default=900, help="CPU-time limit of one run in seconds")
     parser.add_argument("--results", default="", help="write a tab-separated result per mutant here")
     args = parser.parse_args()
 
