@@ -67,13 +67,15 @@ case "$simulator:$step" in
     ;;
   verilator:build)
     # Split long functions and keep wide copies as loops: the C++ compile of the
-    # full top took a third less CPU time with these three options
+    # full top took a third less CPU time with these three options. SIM_OPTIMIZE=0
+    # compiles the C++ at -O0, which halved the coverage build of unit-cmd (242 to
+    # 119 CPU-s), for a build whose runs take a second.
     verilator --binary --timing --assert -O2 -j "$jobs" \
       -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
       --output-split-cfuncs 3000 --expand-limit 8 --reloop-limit 8 \
       --x-assign unique --x-initial unique "${verilator_extra[@]}" \
       --top-module "$top" -Mdir "$model/obj" \
-      -CFLAGS "-O1 ${c_include[*]}" \
+      -CFLAGS "-O${SIM_OPTIMIZE:-1} ${c_include[*]}" \
       "${params[@]}" "${defines[@]}" -f "$file_list" "${c_files[@]}"
     ;;
   verilator:run)
