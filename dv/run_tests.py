@@ -25,6 +25,11 @@ CLOCK_TICKS = os.sysconf("SC_CLK_TCK")
 DEFAULT_RUN_COST = 60.0
 DEFAULT_BUILD_COST = {"verilator": 600.0}
 
+# A Verilator build whose rows took under this share of its own compile time is
+# compiled without C++ optimization, which halves the compile and slows short runs
+# by less than that
+QUICK_BUILD_SHARE = 0.1
+
 # Cores this process may use, which under a CPU set or taskset is fewer than the machine has
 CORES = len(os.sched_getaffinity(0))
 
@@ -180,6 +185,7 @@ class Runner:
             default = DEFAULT_BUILD_COST.get(config.simulator, 5.0)
             task = Task("build", config.label, times.get(config.label, default), config)
             task.priority = task.cost + max(row_costs)
+            config.optimize = config.simulator != "verilator" or sum(row_costs) >= QUICK_BUILD_SHARE * task.cost
             config.runs = [Task("run", row[0], cost, config, row) for row, cost in zip(config.rows, row_costs)]
             self.ready.append(task)
 
@@ -221,7 +227,7 @@ class Runner:
         log = folder / "build.log"
         command = ["tools/sim.sh", "build", config.simulator, str(folder), config.top, config.file_list,
                    *config.words]
-        env = dict(os.environ, SIM_BUILD_JOBS=str(self.args.build_jobs))
+        env = dict(os.environ, SIM_BUILD_JOBS=str(self.args.build_jobs), SIM_OPTIMIZE=str(int(config.optimize)))
         start = time.time()
         code, cpu = run_logged(command, log, self.args.build_timeout, env)
         config.state = "built" if code == 0 else "failed"
@@ -231,7 +237,8 @@ class Runner:
         with self.lock:
             self.measured[config.label] = cpu
             state = "BUILT" if code == 0 else "NOBUILD"
-            print(f"{state:7} {config.label} ({seconds:.0f} s, {cpu:.0f} s CPU, {log})", flush=True)
+            quick = "" if config.optimize else ", unoptimized"
+            print(f"{state:7} {config.label} ({seconds:.0f} s, {cpu:.0f} s CPU{quick}, {log})", flush=True)
             if code != 0:
                 tail = log.read_text(errors="replace").splitlines()[-15:]
                 print("\n".join("        " + line for line in tail), flush=True)
