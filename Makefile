@@ -29,10 +29,11 @@ test: test-model
 	$(PYTHON) dv/run_tests.py --list dv/tests.txt --known dv/known_failures.txt --build $(BUILD)/tests \
 	  --simulators "$(TEST_SIMULATORS)"
 
-# More random seeds and a strict-read row, outside CI for its time
+# More random seeds, a strict-read row and Verilator runs of tests that CI runs in the
+# simulator, outside CI for their time
 test-release:
 	$(PYTHON) dv/run_tests.py --list dv/tests_release.txt --known dv/known_failures.txt --build $(BUILD)/tests \
-	  --simulators sim
+	  --simulators "sim verilator"
 
 MODEL_SOURCES := dv/model/snk_model.c dv/model/snk_ckks.c dv/model/snk_image.c dv/model/snk_dpi.c
 
