@@ -229,7 +229,9 @@ class Runner:
                    *config.words]
         env = dict(os.environ, SIM_BUILD_JOBS=str(self.args.build_jobs), SIM_OPTIMIZE=str(int(config.optimize)))
         start = time.time()
-        code, cpu = run_logged(command, log, self.args.build_timeout, env)
+        # Held to CPU time like a run, per compile job
+        code, cpu = run_logged(command, log, 4 * self.args.build_timeout, env,
+                               self.args.build_timeout * self.args.build_jobs)
         config.state = "built" if code == 0 else "failed"
         config.log = log
         config.folder = folder
@@ -294,7 +296,8 @@ def add_limit_arguments(parser):
                         help="simulator threads of one run (0: the simulator's own choice, one per core)")
     parser.add_argument("--timeout", type=int, default=900, help="CPU seconds for one run per simulator thread")
     parser.add_argument("--wall-timeout", type=int, default=0, help="wall-clock seconds for one run (default 4 x timeout)")
-    parser.add_argument("--build-timeout", type=int, default=3600, help="wall-clock seconds for one build")
+    parser.add_argument("--build-timeout", type=int, default=3600,
+                        help="CPU seconds for one build per compile job; four times as many wall-clock seconds")
 
 
 def finish_arguments(args):
