@@ -105,9 +105,9 @@ Weaknesses
   at 168. The testbench's class ``snk_bench`` took about 120 of those
   CPU-seconds in a profiled reduced build, because each register access of
   a test expands the AXI4-Lite driver's task in place.
-* A simulator run that reaches the runner's wall-clock limit while it
-  compiles its C files leaves the compiler's temporary files in the top
-  folder of the clone.
+* A simulator run that reaches the runner's time limit while it compiles
+  its C files leaves the compiler's temporary files in the top folder of the
+  clone.
 * A run of ``.ci/run`` on commit 85a686d took 56 minutes of wall time on
   an 8-core machine that also ran synthesis, a layout and a gate-level run:
   ``make test`` 23 minutes (7,876 CPU-seconds in its runs), ``make
@@ -229,8 +229,6 @@ Weaknesses
 * ``make coverage`` took 728 s of wall time and 4,026 CPU-seconds in a run
   of ``.ci/run`` on an 8-core machine that also ran one long simulation,
   against an aim of 10 to 15 minutes.
-* unit-expand runs about 300 s on a quiet machine and twice that on a
-  loaded one, against the test runner's limit of 900 s.
 * The scratchpad's 128-way read return fits the period on a full-size
   floorplan only if its multiplexer is placed as a tree along the banks. In
   the same way the write crossbar's OR for each half-bank must be placed at
