@@ -41,6 +41,14 @@ jobs=${SIM_BUILD_JOBS:-$(nproc)}
 # Extra Verilator options of a build, such as the coverage counters
 read -r -a verilator_extra <<<"${SIM_VERILATOR_OPTIONS:-}"
 
+# Poppy starts a simulation thread per core unless told otherwise. With one run
+# per core, as the test runner schedules them, those threads only contend: the
+# reduced strided layer took 104 CPU-s on one thread and 140 on eight over two cores.
+poppy_threads=()
+if [[ "${SIM_THREADS:-0}" -gt 0 ]]; then
+  poppy_threads=(--threads "$SIM_THREADS")
+fi
+
 case "$simulator:$step" in
   sim:build | poppy:build)
     # Poppy compiles at every run in a few seconds; this catches a compile error once
@@ -52,20 +60,22 @@ case "$simulator:$step" in
     if [[ -n "$random_start" ]]; then
       start_options=(--two-state=random:"$seed" --two-state-module "$random_start")
     fi
-    poppy sim --top "$top" --seed "$seed" \
+    poppy sim "${poppy_threads[@]}" --top "$top" --seed "$seed" \
       --c-include "$root/sw/include" --c-include "$root/dv/model" \
       "${start_options[@]}" "${params[@]}" "${defines[@]}" -f "$file_list" "${c_files[@]}" \
       "${plusargs[@]}" +SEED="$seed"
     ;;
   verilator:build)
     # Split long functions and keep wide copies as loops: the C++ compile of the
-    # full top took a third less CPU time with these three options
+    # full top took a third less CPU time with these three options. SIM_OPTIMIZE=0
+    # compiles the C++ at -O0, which halved the coverage build of unit-cmd (242 to
+    # 119 CPU-s), for a build whose runs take a second.
     verilator --binary --timing --assert -O2 -j "$jobs" \
       -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
       --output-split-cfuncs 3000 --expand-limit 8 --reloop-limit 8 \
       --x-assign unique --x-initial unique "${verilator_extra[@]}" \
       --top-module "$top" -Mdir "$model/obj" \
-      -CFLAGS "-O1 ${c_include[*]}" \
+      -CFLAGS "-O${SIM_OPTIMIZE:-1} ${c_include[*]}" \
       "${params[@]}" "${defines[@]}" -f "$file_list" "${c_files[@]}"
     ;;
   verilator:run)
