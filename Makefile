@@ -142,11 +142,11 @@ $(SYN_BUILD)/full/$(1)/$(PART_TOP_$(1)).v: $(SYNTH_SOURCES)
 	  $$(SYNTH_CMD) $(PART_TOP_$(1)) $$(RTL_full) syn/snk_top.sdc $$(@D) $$(SYNTH_THREADS) "$$(SYNTH_DEFINES)" \
 	  $$(ASAP7_WC_LIBS) >$$(@D)/synth.log 2>&1 || { tail -20 $$(@D)/synth.log; exit 1; }
 
-$(call part_model,$(1))_WC.lib $(call part_model,$(1))_BC.lib &: $(SYN_BUILD)/full/$(1)/$(PART_TOP_$(1)).v \
-  syn/timing_model.tcl syn/read_design.tcl
+$(foreach corner,WC BC,$(call part_model,$(1))_$(corner).lib): $(call part_model,$(1))_%.lib: \
+  $(SYN_BUILD)/full/$(1)/$(PART_TOP_$(1)).v syn/timing_model.tcl syn/read_design.tcl
 	TOP=$(PART_TOP_$(1)) NETLIST=$$< SDC=syn/snk_top.sdc MODEL=$(call part_model,$(1)) \
-	  WC_LIBS="$$(ASAP7_WC_LIBS)" BC_LIBS="$$(ASAP7_BC_LIBS)" \
-	  sta -no_splash -exit syn/timing_model.tcl >$$(@D)/model.log 2>&1 || { tail -5 $$(@D)/model.log; exit 1; }
+	  CORNERS=$$* $$*_LIBS="$$(ASAP7_$$*_LIBS)" \
+	  sta -no_splash -exit syn/timing_model.tcl >$$(@D)/model_$$*.log 2>&1 || { tail -5 $$(@D)/model_$$*.log; exit 1; }
 
 $(SYN_BUILD)/full/$(1)/timed.v: $(SYN_BUILD)/full/$(1)/$(PART_TOP_$(1)).v
 	sed -E 's/^( *$(PART_TOP_$(PART_BOX_MODEL_$(1)))) #\(.*\) /\1 /' $$< >$$@

@@ -1,7 +1,9 @@
-# WC and BC libraries, the netlist and the SDC, from TOP, NETLIST, SDC, WC_LIBS and BC_LIBS
+# Libraries of each corner in CORNERS (WC and BC if unset), the netlist and the
+# SDC, from TOP, NETLIST, SDC, CORNERS and <corner>_LIBS
 
-define_corners WC BC
-foreach corner {WC BC} {
+set corners [expr {[info exists ::env(CORNERS)] ? $::env(CORNERS) : {WC BC}}]
+define_corners {*}$corners
+foreach corner $corners {
   foreach library $::env(${corner}_LIBS) {
     read_liberty -corner $corner $library
   }
