@@ -168,9 +168,9 @@ $(foreach part,$(SPAD_PARTS) $(SPAD_JOIN_PARTS),$(eval $(call synth_part,$(part)
 SPAD_JOIN_ROWS := snk_spad_port snk_spad_arb_fast snk_spad_bank_fast
 
 define spad_join
-$(SYN_BUILD)/full/$(1)/join.txt: $(SYN_BUILD)/full/$(1)/$(PART_TOP_$(1)).v syn/spad_join.tcl
+$(SYN_BUILD)/full/$(1)/join.txt: $(SYN_BUILD)/full/$(1)/$(PART_TOP_$(1)).v syn/spad_join.tcl syn/read_design.tcl
 	TOP=$(PART_TOP_$(1)) NAME=$(1) NETLIST=$$< SDC=syn/snk_top.sdc SUMMARY=$$@.part WC_LIBS="$$(ASAP7_WC_LIBS)" \
-	  sta -no_splash -exit syn/spad_join.tcl >$$(@D)/join.log 2>&1 || { tail -5 $$(@D)/join.log; exit 1; }
+	  BC_LIBS="$$(ASAP7_BC_LIBS)" sta -no_splash -exit syn/spad_join.tcl >$$(@D)/join.log 2>&1 || { tail -5 $$(@D)/join.log; exit 1; }
 	mv $$@.part $$@
 endef
 $(foreach part,$(SPAD_JOIN_ROWS),$(eval $(call spad_join,$(part))))

@@ -1,13 +1,8 @@
 # Delays of the grant path's segments inside one scratchpad part at WC, ideal
-# clock and no wires. Reads TOP, NETLIST, SDC, WC_LIBS and SUMMARY from the
-# environment, and NAME for the row.
+# clock and no wires. Reads TOP, NETLIST, SDC, WC_LIBS, BC_LIBS and SUMMARY
+# from the environment, and NAME for the row.
 
-foreach library $::env(WC_LIBS) {
-  read_liberty $library
-}
-read_verilog $::env(NETLIST)
-link_design -no_black_boxes $::env(TOP)
-read_sdc $::env(SDC)
+source [file join [file dirname [info script]] read_design.tcl]
 
 set period [get_property [get_clocks clk] period]
 set summary [open $::env(SUMMARY) w]
@@ -17,7 +12,7 @@ set summary [open $::env(SUMMARY) w]
 # register counts from the ideal clock edge at 0, so it holds clock to output.
 proc segment {label from to} {
   global period summary
-  set path [lindex [find_timing_paths -from $from -to $to -path_delay max] 0]
+  set path [lindex [find_timing_paths -from $from -to $to -path_delay max -corner WC] 0]
   if {$path eq ""} {
     error "no path for segment $label"
   }
