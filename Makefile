@@ -164,7 +164,7 @@ $(foreach part,$(SPAD_PARTS) $(SPAD_JOIN_PARTS),$(eval $(call synth_part,$(part)
 
 # Delays of the grant path's segments inside each part, for the budget of the
 # joined path: the speed builds for the arbiter and the slot select, and the
-# default build for the head of a port queue
+# default build for the head and the pop of a port queue
 SPAD_JOIN_ROWS := snk_spad_port snk_spad_arb_fast snk_spad_bank_fast
 
 define spad_join

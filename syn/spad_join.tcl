@@ -29,6 +29,7 @@ proc segment {label from to} {
 switch $::env(TOP) {
   snk_spad_port {
     segment head_valid [all_registers -clock_pins] [get_ports {head_valid head_target*}]
+    segment pop_to_queue [get_ports {head_pop all_pop*}] [all_registers -data_pins]
   }
   snk_spad_arb {
     segment heads_to_grant [get_ports {port_valid* port_target*}] [get_ports grant*]
