@@ -88,13 +88,20 @@ and the NTT unit) shows a miss of several nanoseconds there that is not a
 logic depth. CPU time and peak memory are those of synthesis alone, as its log
 gives them, with two threads on the shared build machine.
 
-The rows hold for the current RTL (commit 503310e). snk_dma, snk_spad_bank
-and snk_spad_xbar were synthesized from it. The other rows were synthesized
-from the RTL of commit 85c30ef (snk_spad_port and snk_spad_arb from ee6722a),
-and synthesis at commit 503310e gives the same netlists, byte for byte.
-The crossbar part's timing step had not finished when these figures were
-written. It reads the bank's timing model, whose writing took over half an
-hour for the bank that now holds the write-data select.
+The rows hold for the current RTL (commit b4464fc). snk_spad_port and
+snk_spad_xbar were synthesized from it, and snk_dma and snk_spad_bank from
+commit 503310e. The other rows were synthesized from the RTL of commit 85c30ef
+(snk_spad_arb from ee6722a). Synthesis at commit 503310e gave the same
+netlists for those rows, byte for byte, and so does synthesis of
+snk_spad_bank and snk_spad_arb at commit b4464fc, which changed only the port
+queue and the launch registers.
+
+The crossbar part's timing step has no figures. On commit b4464fc it read the
+netlist and both bank models in about 3 minutes of CPU time, and it was still
+in its first slack computation when it was ended from outside the run, after
+767 s of CPU time in all and with 10.4 GB resident. Its synthesis figures
+are complete, and only the report of its paths was cut short, to free memory
+for the timing step.
 
 .. list-table:: Full build, pre-layout (ps)
    :header-rows: 1
@@ -155,16 +162,16 @@ hour for the bank that now holds the write-data select.
      - 9.7
      - 270
    * - snk_spad_port
-     - ee6722a
-     - 14,525
+     - b4464fc
+     - 16,832
      - 0
-     - 159
-     - 346.8
-     - -27.0
+     - 414
+     - 610.0
+     - -25.0
      - 828.2
-     - -30.7
-     - 2.7
-     - 138
+     - -29.8
+     - 3.8
+     - 171
    * - snk_spad_arb
      - ee6722a
      - 2,459
@@ -177,16 +184,16 @@ hour for the bank that now holds the write-data select.
      - 3.8
      - 83
    * - snk_spad_xbar
-     - 503310e
-     - 672,831
+     - b4464fc
+     - 673,320
      - 0
-     - 43
-     - not run
-     - not run
-     - not run
-     - not run
-     - 709
-     - 7,014
+     - 94
+     - not finished
+     - not finished
+     - not finished
+     - not finished
+     - 685
+     - 7,561
    * - snk_ntt
      - 85c30ef
      - 657,136
@@ -243,12 +250,11 @@ hour for the bank that now holds the write-data select.
      - 0.4
      - 80
 
-Every unit and part that finished synthesis meets 450 MHz at the slow corner
-by the estimate. The crossbar part has no figures on this RTL, as the next
-section explains. The NTT unit, the lanes and the converter came out cell for
-cell as at their last RTL changes (commits 7f1ee2b and a526101), with the same
-figures. The sequencer has grown from 139,145 cells at commit e65341b to
-329,928, because the dispatcher's queues are now 32 deep. The margins of the
+Every unit and part meets 450 MHz at the slow corner by the estimate. The
+crossbar part has no STA figures on this RTL, as explained above. The NTT
+unit, the lanes and the converter came out cell for cell as at their last
+RTL changes (commits 7f1ee2b and a526101), with the same figures. The
+sequencer has grown from 139,145 cells at commit e65341b to 329,928, because the dispatcher's queues are now 32 deep. The margins of the
 datapath units are small because synthesis trades any spare time for area, and
 it reports that a build for speed would leave some 600 ps in each of them.
 Earlier, at commit e65341b, the NTT unit missed by 163 ps, the lanes by 245 ps
@@ -326,6 +332,16 @@ any instance that they cannot link, rather than taking it as an empty box.
 Every bank output now comes from a register, so the model has no path through
 a bank.
 
+Each corner's model is written by a timer run of its own, with only that
+corner's libraries loaded. With both corners loaded, the BC model came out
+late by a constant on every arc (42 ps on the bank's ``ready``, 197 ps on an
+arbiter path), which would hide a hold miss at BC. A model of the bank takes
+about 7.5 minutes of CPU time. The timer's time grows much faster than the
+number of input ports that carry an input delay. In a test netlist of flops,
+4,000 such ports took 5 s and 8,000 took 31 to 41 s, against 0.6 s with no
+input delay. The bank has 18,699 input ports, nearly all of them the write
+data of the eight launch rows, and the crossbar part has 18,854 port bits.
+
 On the RTL of commit ee6722a the crossbar part held the write crossbar,
 which ORed the four writers into an array indexed by target, one writer and
 slot after another. Synthesis built that as a chain of eight read-modify-writes
@@ -338,9 +354,12 @@ Grant path
 ~~~~~~~~~~
 
 A granted request takes two cycles from its port queue to a half-bank's access
-register. In the first, the arbiter picks the requests that go this cycle, and
-the launch registers beside it take each granted request's targets, addresses
-and write data. In the second, the launch registers drive the 64 banks, and
+register. In the first, the arbiter picks the requests that go this cycle, the
+launch registers beside it take each granted request's targets and addresses,
+and the granted queues pop. The write data does not wait for the grant. A
+write port's queue keeps each row in the slot it was written to and pops by
+moving a head pointer, and the port's launch data register loads the head row
+in every cycle that the head is valid. In the second, the launch registers drive the 64 banks, and
 each half-bank's slot select loads its access register from the one launched
 request that names it. The arbiter also reads every bank's ready, which the
 bank registers (``ready_q`` in ``snk_spad_bank``). Joined combinationally from
@@ -379,26 +398,37 @@ register counts from the clock edge, so it includes the clock-to-output time.
    * - Step
      - Port queue to launch register
      - A corner bank's ready to launch register
+     - A corner bank's ready to the pop of a port queue
      - Launch register to a corner half-bank's access register
    * - Clock to output and the logic before the first part's port
-       (head valid, ready register, launch register)
+       (head valid, ready register, ready register, launch register)
      - 171
+     - 83
      - 83
      - 90
    * - Wire
      - 0
      - 900
      - 900
+     - 900
    * - Arbiter, worst input to ``grant`` (speed build)
      - 530
      - 511
+     - 511
      -
-   * - Buffers from ``grant`` to the launch registers' enables
-     - 120
-     - 120
+   * - Buffers on ``grant``
+     - 60
+     - 60
+     - 60
+     -
+   * - Pop, ``head_pop`` or ``all_pop`` to a queue register (default build)
+     -
+     -
+     - 460
      -
    * - Slot select, worst input to an access register, write data
        included (speed build)
+     -
      -
      -
      - 462
@@ -406,30 +436,35 @@ register counts from the clock edge, so it includes the clock-to-output time.
      - 80
      - 80
      - 80
+     - 80
    * - Total, against a period of 2,222
-     - 901
-     - 1,694
+     - 841
+     - 1,634
+     - 2,094
      - 1,532
 
-All figures but three are measured. The wires are the estimate above.
-Each write port's grant enables about 2,340 launch flops (2,304 bits of data
-and 32 of targets and addresses), which synthesis leaves to the layout's
-buffering. Four levels of buffers at about 30 ps each give the 120 ps. The
-launch register's 90 ps is a DFFHQNx1 driving the first repeater.
+The wires, the buffers on ``grant`` and the launch register's 90 ps are
+estimates, and every other figure is measured. The port's figures are from
+commit b4464fc, and the arbiter's and the slot select's from netlists that
+are the same, byte for byte, at commits 503310e and b4464fc. A grant now
+loads 33 launch flops (the valid bit, 14 bits of targets and 18 of addresses),
+the head of its own queue and the wait counters that the other seven ports
+keep on it, about 130 loads in all. We take two levels of buffers at about 30
+ps each for them, which synthesis leaves to the layout. The launch register's
+90 ps is a DFFHQNx1 driving the first repeater.
 
-All three segments fit. The longest, a corner bank's ready, leaves about 530
-ps for placement and for the branches of the broadcast to 128 half-banks. The
-bank's sleep input still comes from the power controller in the same cycle,
-but it ends at the bank's ready and sleep registers, so it takes one wire and
-no arbiter.
+All four segments fit. The pop is the longest, with 128 ps left for placement,
+because a corner bank's ready crosses the die before it reaches the arbiter.
+Its worst end is a wait counter (``all_pop[6]`` to ``entry_wait[12]``), and
+``head_pop`` alone takes 453 ps to ``entry_addr[10]``. At commit 503310e the
+pop shifted the 2,304-bit entries of the queue and the grant enabled about
+2,340 launch flops, so the pop took 1,042 ps in the port part and the same
+column came to about 2,740 ps. The reduced layout of that RTL missed by 661.2
+ps on this path (see Layout of the reduced build). The bank's sleep input
+still comes from the power controller in the same cycle, but it ends at the
+bank's ready and sleep registers, so it takes one wire and no arbiter.
 
-The table has no segment for the pop of a port queue, which the grant also
-drives, into the 2,304-bit entries of a write port's two-entry queue. On the
-reduced layout of the current RTL that path, from a bank's ready register,
-misses the period by 661.2 ps (see Layout of the reduced build), so at the
-full size it needs a register stage or a placement of its own as well.
-
-The write data takes the third segment too. The launch registers of the four
+The write data takes the last segment too. The launch registers of the four
 write ports (9,216 bits) are broadcast to every bank, and each half-bank's
 slot select ORs in the half of the one launched row whose target names it.
 Its latest input in the speed build is ``launch_target`` into a ``data_q``

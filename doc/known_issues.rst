@@ -57,13 +57,15 @@ Targets
      - Met by the synthesis estimate for every unit of the full build and
        every part of the scratchpad (``make synth``, figures and commits in
        the implementation document). The full build is not laid out. With
-       the grant and the bank's ready registered and the write data picked
-       in each bank, the grant path's three segments fit on a full-size
-       floorplan by the wire estimate (``make synth-spad-join``): 901 ps from
-       a port queue to a launch register, 1,694 ps from a corner bank's ready
-       and 1,532 ps from a launch register to a corner half-bank's access and
-       data registers, against 2,222 ps. The STA columns of the scratchpad's
-       crossbar part were not run on the current RTL (see Weaknesses).
+       the grant and the bank's ready registered, the write data picked in
+       each bank and the port queues popped by pointer, the grant path's four
+       segments fit on a full-size floorplan by the wire estimate (``make
+       synth-spad-join``): 841 ps from a port queue to a launch register,
+       1,634 ps from a corner bank's ready to a launch register, 2,094 ps
+       from it to the pop of a port queue, and 1,532 ps from a launch
+       register to a corner half-bank's access and data registers, against
+       2,222 ps. The STA columns of the scratchpad's crossbar part are not
+       measured on the current RTL (see Weaknesses).
    * - Layout of the reduced build
      - every net routed, no DRC violation, no negative slack, routed netlist
        equal to the RTL
@@ -93,7 +95,7 @@ Not built yet
 
 * Release 1.0 is not stated, because the scratchpad's reduced layout misses
   on the current RTL (see Targets), and the timing step of the scratchpad's
-  crossbar part in ``make synth`` was not run on it.
+  crossbar part in ``make synth`` has not finished on it.
 
 Weaknesses
 ----------
@@ -169,11 +171,13 @@ Weaknesses
 * The full scratchpad (64 banks of 512 rows) does not synthesize whole on
   the build machine, which runs out of memory, so it is synthesized in parts
   (bank, port, arbiter, and the crossbar with the banks as black boxes).
-* The timing step of ``make synth`` was not run to its end on the current
-  RTL for the scratchpad's crossbar part. It reads the bank's timing model,
-  which took over half an hour to write now that the bank holds the
-  write-data select, and it had not finished when this was written. Its row gives the
-  synthesis estimate alone.
+* The timing step of ``make synth`` for the scratchpad's crossbar part has
+  not finished on the current RTL, so its row gives the synthesis estimate
+  alone. Its one run needed 10.4 GB and was ended from outside after 767 s
+  of CPU time, still in its first slack computation. The timer's time grows
+  much faster than the number of input ports that carry an input delay, and
+  the part has 18,854 port bits. For the same reason the bank's timing model
+  takes about 7.5 minutes of CPU time for each corner.
 * The random test (rows top-random-s* and top-red-random-s*) draws jobs at
   N = 2^12 only, to keep each row to a few minutes. Its draw is weighted by
   the model's own CAPACITY prediction, so four in five jobs that the model
