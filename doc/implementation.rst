@@ -254,8 +254,9 @@ Every unit and part meets 450 MHz at the slow corner by the estimate. The
 crossbar part has no STA figures on this RTL, as explained above. The NTT
 unit, the lanes and the converter came out cell for cell as at their last
 RTL changes (commits 7f1ee2b and a526101), with the same figures. The
-sequencer has grown from 139,145 cells at commit e65341b to 329,928, because the dispatcher's queues are now 32 deep. The margins of the
-datapath units are small because synthesis trades any spare time for area, and
+sequencer has grown from 139,145 cells at commit e65341b to 329,928, because
+the dispatcher's queues are now 32 deep. The margins of the datapath
+units are small because synthesis trades any spare time for area, and
 it reports that a build for speed would leave some 600 ps in each of them.
 Earlier, at commit e65341b, the NTT unit missed by 163 ps, the lanes by 245 ps
 and the converter by 186 ps. The multiplier's final subtractions and the
