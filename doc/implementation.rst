@@ -464,12 +464,13 @@ short of hold at BC once the detailed routes were extracted.
 
 Every row but the first snk_spad row holds for the current RTL (commit
 503310e). The snk_ntt and
-snk_bconv rows were laid out from the RTL of commit 85c30ef, the snk_cmd,
-snk_lanes, snk_auto and snk_pwr rows from that of commit ee6722a, and the
-sequencer's two halves from 85c30ef. None of these units' sources changed
-after those commits, and synthesis of each at commit 503310e gives a
-netlist identical to the one laid out, byte for byte. The snk_dma row was
-laid out from commit 0bb1213, after the mover's flush fix. The first snk_spad
+snk_bconv rows were laid out from the RTL of commit 85c30ef and the
+snk_lanes, snk_auto and snk_pwr rows from that of commit ee6722a. None of
+these units' sources changed after those commits, and synthesis of each at
+commit 503310e gives a netlist identical to the one laid out, byte for byte.
+The snk_cmd, snk_dma and snk_seq_dispatch rows were laid out from commit
+496593c, where a transfer error wins over a later abort, and the
+snk_seq_expand row from 85c30ef. The first snk_spad
 row is the scratchpad of commit ee6722a, with the write data ORed in the
 middle of the crossbar, and the second is the current RTL of commit 503310e,
 with the write-data select in each bank. The second misses, as below.
@@ -488,12 +489,12 @@ with the write-data select in each bank. The second misses, as below.
      - DRC
      - Equivalence
    * - snk_cmd
-     - 40,998
-     - 139,216
-     - 111.4
-     - 102.9
-     - 695.8
-     - 33.8
+     - 40,907
+     - 138,410
+     - 151.6
+     - 102.7
+     - 686.3
+     - 35.7
      - 0
      - 0
      - proved
@@ -508,22 +509,22 @@ with the write-data select in each bank. The second misses, as below.
      - 0
      - proved from reset
    * - snk_seq_dispatch
-     - 258,827
-     - 887,992
-     - 314.6
-     - 91.5
-     - 594.7
-     - 24.4
+     - 259,699
+     - 873,631
+     - 492.2
+     - 48.4
+     - 660.9
+     - 22.7
      - 0
      - 0
-     - proved from reset
+     - not finished
    * - snk_dma
-     - 87,510
-     - 295,952
-     - 201.7
-     - 93.0
-     - 591.3
-     - 30.5
+     - 87,127
+     - 294,882
+     - 284.8
+     - 87.5
+     - 605.1
+     - 27.9
      - 0
      - 0
      - proved, two clocks
@@ -605,7 +606,10 @@ violation in the router's DRC report.
 The runs below were made on the shared 8-core build machine beside other
 jobs, one layout at a time with three cores (``PNR_CORES=3``) and a proof with
 three threads. The power controller and the automorphism unit had one core
-each and ran beside the converter's proof. The Makefile writes these figures
+each and ran beside the converter's proof. The snk_cmd and snk_dma rows of
+commit 496593c had two cores each (``PNR_CORES=2``) and a proof with four
+threads, beside the dispatcher's layout and a scratchpad layout under a load
+of about 17, so their wall times are long. The Makefile writes these figures
 to ``time.txt`` and ``eq_time.txt`` in the unit's layout folder. CPU time is
 user and system time together, and memory is the peak resident size of the
 largest single process.
@@ -622,21 +626,21 @@ largest single process.
      - Proof CPU (s)
      - Proof memory (GB)
    * - snk_cmd
-     - ee6722a
-     - 197
-     - 310
+     - 496593c
+     - 761
+     - 271
      - 1.0
-     - 53
-     - 40
+     - 58
+     - 36
      - 0.9
    * - snk_dma
-     - 0bb1213
-     - 990
-     - not recorded
-     - not recorded
-     - 51
-     - not recorded
-     - not recorded
+     - 496593c
+     - 1,148
+     - 681
+     - 2.0
+     - 159
+     - 95
+     - 1.9
    * - snk_spad
      - ee6722a
      - 2,931
