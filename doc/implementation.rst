@@ -724,14 +724,15 @@ The sequencer is laid out and proved as its two halves, snk_seq_expand and
 snk_seq_dispatch, each as a unit of its own from the same ``syn/config.mk``
 and SDC, because the proof of the whole sequencer gave no answer within
 budgets of 24, 45 and 19 minutes, the last two while it was still reading the
-two designs. The expander synthesizes to 50,261 cells with 8,966 registers and
-the dispatcher to 258,827 cells with 67,109 registers. snk_seq adds no logic
+two designs. At commit 496593c the expander synthesizes to 49,953 cells with
+8,966 registers and the dispatcher to 259,699 cells with 67,109 registers.
+snk_seq adds no logic
 between them. Its RTL instantiates the two and joins them through
 ``snk_seq_if``, which holds signals and modports alone. ``make pnr``
 checks this on a netlist too. It synthesizes snk_seq with both halves as black
 boxes and fails unless the netlist holds the two instances and nothing else,
 with no cell and no assignment (``$(BUILD)/syn/reduced/snk_seq_wiring``). At
-commit 85c30ef it holds the two instances and the 487 nets between them.
+commit 496593c it holds the two instances and the 487 nets between them.
 
 Synthesis re-encodes the halves' state machines, so both proofs start the two
 designs from two cycles of reset (``UNIT_RESET_snk_seq_expand`` and
@@ -783,12 +784,12 @@ at that port, as a layout of the whole unit would. The join covers the
 457 bits with a timed path and the path back through the dispatcher, 458 sums
 in all. The other 30 bits are bits of ``uop`` tied to constants.
 
-The sequencer's two rows were laid out on the RTL and constraints of commit
-85c30ef with ``PNR_CORES=2``. The sequencer's sources are unchanged at the
-freeze commit (``rtl-freeze``), which changed only the scratchpad. The run
-times below were taken on the shared build machine under a load of up to 46,
-so they say little about the tools' speed. The proof times are the
-equivalence check alone.
+The dispatcher's row was laid out on the RTL and constraints of commit
+496593c with ``PNR_CORES=2``, beside the other layouts of that commit and a
+scratchpad layout, under a load of about 17, so the run times below say
+little about the tools' speed. The proof times are the equivalence check
+alone. The dispatcher's proof was held for 2.3 minutes at its start until
+the machine had 9 GB free, and that pause is taken out of its wall time.
 
 .. list-table:: Run times of the sequencer's halves
    :header-rows: 1
@@ -798,13 +799,13 @@ equivalence check alone.
      - CPU time
      - Peak memory
    * - Layout and checks of snk_seq_dispatch
-     - 53 min
-     - 2,129 s
-     - 5.4 GB
+     - 51 min
+     - 2,075 s
+     - 5.6 GB
    * - Proof of snk_seq_dispatch after routing
-     - 33 min
-     - 1,751 s
-     - 7.2 GB
+     - not finished
+     - not finished
+     - not finished
    * - Layout and checks of snk_seq_expand
      - 6.5 min
      - 389 s
@@ -814,8 +815,8 @@ equivalence check alone.
      - 168 s
      - 1.6 GB
 
-The dispatcher grows from 258,827 cells to 887,992 instances. The resizer
-inserted 222,684 hold buffers, nearly all in the repairs after clock tree
+The dispatcher grows from 259,699 cells to 873,631 instances. The resizer
+inserted 221,859 hold buffers, nearly all in the repairs after clock tree
 synthesis, and the clock tree and the fill and tap cells make up the rest.
 
 The mover has a second clock port, ``clk_dp``, its gated datapath clock. The
