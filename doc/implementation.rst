@@ -468,9 +468,8 @@ snk_bconv rows were laid out from the RTL of commit 85c30ef and the
 snk_lanes, snk_auto and snk_pwr rows from that of commit ee6722a. None of
 these units' sources changed after those commits, and synthesis of each at
 commit 503310e gives a netlist identical to the one laid out, byte for byte.
-The snk_cmd, snk_dma and snk_seq_dispatch rows were laid out from commit
-496593c, where a transfer error wins over a later abort, and the
-snk_seq_expand row from 85c30ef. The first snk_spad
+The snk_cmd, snk_dma and sequencer rows were laid out from commit 496593c,
+where a transfer error wins over a later abort. The first snk_spad
 row is the scratchpad of commit ee6722a, with the write data ORed in the
 middle of the crossbar, and the second is the current RTL of commit 503310e,
 with the write-data select in each bank. The second misses, as below.
@@ -499,15 +498,15 @@ with the write-data select in each bank. The second misses, as below.
      - 0
      - proved
    * - snk_seq_expand
-     - 50,261
-     - 155,030
-     - 46.8
-     - 82.4
-     - 690.8
-     - 28.8
+     - 49,953
+     - 154,589
+     - 59.2
+     - 92.8
+     - 685.7
+     - 29.7
      - 0
      - 0
-     - proved from reset
+     - not finished
    * - snk_seq_dispatch
      - 259,699
      - 873,631
@@ -784,11 +783,13 @@ at that port, as a layout of the whole unit would. The join covers the
 457 bits with a timed path and the path back through the dispatcher, 458 sums
 in all. The other 30 bits are bits of ``uop`` tied to constants.
 
-The dispatcher's row was laid out on the RTL and constraints of commit
+The sequencer's two rows were laid out on the RTL and constraints of commit
 496593c with ``PNR_CORES=2``, beside the other layouts of that commit and a
 scratchpad layout, under a load of about 17, so the run times below say
 little about the tools' speed. The proof times are the equivalence check
-alone. The dispatcher's proof was held for 2.3 minutes at its start until
+alone. The join of the two halves below is that of commit 85c30ef, because
+it was not run again before the two proofs finished. The dispatcher's proof
+was held for 2.3 minutes at its start until
 the machine had 9 GB free, and that pause is taken out of its wall time.
 
 .. list-table:: Run times of the sequencer's halves
@@ -807,13 +808,13 @@ the machine had 9 GB free, and that pause is taken out of its wall time.
      - not finished
      - not finished
    * - Layout and checks of snk_seq_expand
-     - 6.5 min
-     - 389 s
+     - 29 min
+     - 440 s
      - 1.1 GB
    * - Proof of snk_seq_expand after routing
-     - 3.0 min
-     - 168 s
-     - 1.6 GB
+     - not finished
+     - not finished
+     - not finished
 
 The dispatcher grows from 259,699 cells to 873,631 instances. The resizer
 inserted 221,859 hold buffers, nearly all in the repairs after clock tree

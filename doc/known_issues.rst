@@ -68,12 +68,14 @@ Targets
      - every net routed, no DRC violation, no negative slack, routed netlist
        equal to the RTL
      - Not met for snk_spad on the current RTL. ``make pnr`` routed every
-       unit with no DRC violation and proved every routed netlist equal to
-       its RTL. snk_cmd, snk_dma, snk_ntt, snk_lanes, snk_auto, snk_bconv and
-       snk_pwr close at WC and BC on netlists identical to those of the
-       current RTL. The sequencer is laid out as its expander and dispatcher,
-       which close at WC and BC, are proved equal to their RTL from reset,
-       and join at WC with 186.3 ps to spare without the wire between them.
+       unit with no DRC violation. snk_ntt, snk_lanes, snk_auto, snk_bconv
+       and snk_pwr close at WC and BC on netlists identical to those of the
+       current RTL, and snk_cmd and snk_dma close on the current RTL and are
+       proved equal to it. The sequencer is laid out as its expander and
+       dispatcher, which close at WC and BC on the current RTL. Their proofs
+       and the join of the two halves had not finished on it. On the RTL of
+       commit 85c30ef both halves were proved equal to their RTL from reset
+       and joined at WC with 186.3 ps to spare without the wire between them.
        snk_spad misses setup at WC by 661.2 ps, from a bank's ready register
        through the arbiter to the pop of a write port's queue, and hold at
        BC by 1.1 ps. Its best figure is that of commit ee6722a, before the
