@@ -506,16 +506,14 @@ short of hold at BC once the detailed routes were extracted. With 40 ps it
 still lost up to 56 ps on a macro's write-data pin, so the scratchpad alone
 keeps 80 ps.
 
-The rows hold for the RTL of commit b4464fc. The snk_ntt and
-snk_bconv rows were laid out from the RTL of commit 85c30ef, the snk_cmd,
-snk_lanes, snk_auto and snk_pwr rows from that of commit ee6722a, and the
-sequencer's two halves from 85c30ef. None of these units' sources changed
-after those commits, and synthesis of each at commit b4464fc gives a
-netlist identical to the one laid out, byte for byte. The snk_dma row was
-laid out from commit 0bb1213, after the mover's flush fix. The mover's sources
-are the same at b4464fc and its netlist has the same 87,510 cells, but the
-netlist of that layout was not kept, so it was not compared byte for byte.
-The snk_spad row is laid out from the RTL of commit b4464fc, as below.
+The rows hold for the current RTL. The snk_cmd, snk_dma and sequencer rows
+were laid out from commit 496593c, where a transfer error wins over a later
+abort, and the snk_spad row from the RTL of commit b4464fc, whose
+scratchpad sources are those of the current commit, as below. The snk_ntt
+and snk_bconv rows were laid out from the RTL of commit 85c30ef and the
+snk_lanes, snk_auto and snk_pwr rows from that of commit ee6722a. None of
+these units' sources changed after those commits, and synthesis of each at
+commit b4464fc gives a netlist identical to the one laid out, byte for byte.
 
 .. list-table:: Reduced build after routing (ps)
    :header-rows: 1
@@ -531,42 +529,42 @@ The snk_spad row is laid out from the RTL of commit b4464fc, as below.
      - DRC
      - Equivalence
    * - snk_cmd
-     - 40,998
-     - 139,216
-     - 111.4
-     - 102.9
-     - 695.8
-     - 33.8
+     - 40,907
+     - 138,410
+     - 151.6
+     - 102.7
+     - 686.3
+     - 35.7
      - 0
      - 0
      - proved
    * - snk_seq_expand
-     - 50,261
-     - 155,030
-     - 46.8
-     - 82.4
-     - 690.8
-     - 28.8
+     - 49,953
+     - 154,589
+     - 59.2
+     - 92.8
+     - 685.7
+     - 29.7
      - 0
      - 0
-     - proved from reset
+     - not finished
    * - snk_seq_dispatch
-     - 258,827
-     - 887,992
-     - 314.6
-     - 91.5
-     - 594.7
-     - 24.4
+     - 259,699
+     - 873,631
+     - 492.2
+     - 48.4
+     - 660.9
+     - 22.7
      - 0
      - 0
-     - proved from reset
+     - not finished
    * - snk_dma
-     - 87,510
-     - 295,952
-     - 201.7
-     - 93.0
-     - 591.3
-     - 30.5
+     - 87,127
+     - 294,882
+     - 284.8
+     - 87.5
+     - 605.1
+     - 27.9
      - 0
      - 0
      - proved, two clocks
@@ -638,7 +636,10 @@ violation in the router's DRC report.
 The runs below were made on the shared 8-core build machine beside other
 jobs, one layout at a time with three cores (``PNR_CORES=3``) and a proof with
 three threads. The power controller and the automorphism unit had one core
-each and ran beside the converter's proof. The Makefile writes these figures
+each and ran beside the converter's proof. The snk_cmd and snk_dma rows of
+commit 496593c had two cores each (``PNR_CORES=2``) and a proof with four
+threads, beside the dispatcher's layout and a scratchpad layout under a load
+of about 17, so their wall times are long. The Makefile writes these figures
 to ``time.txt`` and ``eq_time.txt`` in the unit's layout folder. CPU time is
 user and system time together, and memory is the peak resident size of the
 largest single process.
@@ -655,21 +656,21 @@ largest single process.
      - Proof CPU (s)
      - Proof memory (GB)
    * - snk_cmd
-     - ee6722a
-     - 197
-     - 310
+     - 496593c
+     - 761
+     - 271
      - 1.0
-     - 53
-     - 40
+     - 58
+     - 36
      - 0.9
    * - snk_dma
-     - 0bb1213
-     - 990
-     - not recorded
-     - not recorded
-     - 51
-     - not recorded
-     - not recorded
+     - 496593c
+     - 1,148
+     - 681
+     - 2.0
+     - 159
+     - 95
+     - 1.9
    * - snk_spad
      - b4464fc
      - 861
@@ -754,14 +755,15 @@ The sequencer is laid out and proved as its two halves, snk_seq_expand and
 snk_seq_dispatch, each as a unit of its own from the same ``syn/config.mk``
 and SDC, because the proof of the whole sequencer gave no answer within
 budgets of 24, 45 and 19 minutes, the last two while it was still reading the
-two designs. The expander synthesizes to 50,261 cells with 8,966 registers and
-the dispatcher to 258,827 cells with 67,109 registers. snk_seq adds no logic
+two designs. At commit 496593c the expander synthesizes to 49,953 cells with
+8,966 registers and the dispatcher to 259,699 cells with 67,109 registers.
+snk_seq adds no logic
 between them. Its RTL instantiates the two and joins them through
 ``snk_seq_if``, which holds signals and modports alone. ``make pnr``
 checks this on a netlist too. It synthesizes snk_seq with both halves as black
 boxes and fails unless the netlist holds the two instances and nothing else,
 with no cell and no assignment (``$(BUILD)/syn/reduced/snk_seq_wiring``). At
-commit 85c30ef it holds the two instances and the 487 nets between them.
+commit 496593c it holds the two instances and the 487 nets between them.
 
 Synthesis re-encodes the halves' state machines, so both proofs start the two
 designs from two cycles of reset (``UNIT_RESET_snk_seq_expand`` and
@@ -814,11 +816,13 @@ at that port, as a layout of the whole unit would. The join covers the
 in all. The other 30 bits are bits of ``uop`` tied to constants.
 
 The sequencer's two rows were laid out on the RTL and constraints of commit
-85c30ef with ``PNR_CORES=2``. The sequencer's sources are unchanged at the
-freeze commit (``rtl-freeze``), which changed only the scratchpad. The run
-times below were taken on the shared build machine under a load of up to 46,
-so they say little about the tools' speed. The proof times are the
-equivalence check alone.
+496593c with ``PNR_CORES=2``, beside the other layouts of that commit and a
+scratchpad layout, under a load of about 17, so the run times below say
+little about the tools' speed. The proof times are the equivalence check
+alone. The join of the two halves below is that of commit 85c30ef, because
+it was not run again before the two proofs finished. The dispatcher's proof
+was held for 2.3 minutes at its start until
+the machine had 9 GB free, and that pause is taken out of its wall time.
 
 .. list-table:: Run times of the sequencer's halves
    :header-rows: 1
@@ -828,24 +832,24 @@ equivalence check alone.
      - CPU time
      - Peak memory
    * - Layout and checks of snk_seq_dispatch
-     - 53 min
-     - 2,129 s
-     - 5.4 GB
+     - 51 min
+     - 2,075 s
+     - 5.6 GB
    * - Proof of snk_seq_dispatch after routing
-     - 33 min
-     - 1,751 s
-     - 7.2 GB
+     - not finished
+     - not finished
+     - not finished
    * - Layout and checks of snk_seq_expand
-     - 6.5 min
-     - 389 s
+     - 29 min
+     - 440 s
      - 1.1 GB
    * - Proof of snk_seq_expand after routing
-     - 3.0 min
-     - 168 s
-     - 1.6 GB
+     - not finished
+     - not finished
+     - not finished
 
-The dispatcher grows from 258,827 cells to 887,992 instances. The resizer
-inserted 222,684 hold buffers, nearly all in the repairs after clock tree
+The dispatcher grows from 259,699 cells to 873,631 instances. The resizer
+inserted 221,859 hold buffers, nearly all in the repairs after clock tree
 synthesis, and the clock tree and the fill and tap cells make up the rest.
 
 The mover has a second clock port, ``clk_dp``, its gated datapath clock. The

@@ -77,14 +77,16 @@ Targets
    * - Layout of the reduced build
      - every net routed, no DRC violation, no negative slack, routed netlist
        equal to the RTL
-     - Met by snk_spad, snk_ntt, snk_lanes, snk_auto, snk_bconv and snk_pwr
-       on the current RTL: every net routed, no DRC violation, no negative
-       slack at WC and BC, and every routed netlist proved equal to its RTL
-       (``make pnr``). snk_spad, on its own macro placement, closes with
-       75.7 ps of setup at WC and 21.2 ps of hold at BC. snk_cmd, snk_dma
-       and the sequencer's expander and dispatcher closed on the RTL before
-       commit dac4d39, which changed them, and their layouts on the current
-       RTL are not finished yet.
+     - Met on the current RTL by every unit but the sequencer, whose two
+       halves have no finished proof yet: every net routed, no DRC
+       violation, no negative slack at WC and BC, and every routed netlist
+       proved equal to its RTL (``make pnr``). snk_spad, on its own macro
+       placement, closes with 75.7 ps of setup at WC and 21.2 ps of hold at
+       BC. The sequencer is laid out as its expander and dispatcher, which
+       close at WC and BC on the current RTL with every net routed and no
+       DRC violation. On the RTL of commit 85c30ef both halves were proved
+       equal to their RTL from reset and joined at WC with 186.3 ps to spare
+       without the wire between them.
    * - Coverage
      - 90% of lines and branches
      - Met. ``make coverage`` gives 99.5% of lines (4,365 of 4,387) and
