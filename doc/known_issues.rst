@@ -82,10 +82,10 @@ Targets
        implementation document).
    * - Coverage
      - 90% of lines and branches
-     - Met. ``make coverage`` gives 99.5% of lines (4,365 of 4,387) and
-       98.5% of branches (1,412 of 1,434) over every RTL file, merged from
-       the unit tests and the top-level Verilator rows on both builds, and
-       hits all 63 cover points. The lowest file is snk_seq_layer.sv at
+     - Met. ``make coverage`` on commit a89618f gives 99.5% of lines (4,372
+       of 4,394) and 98.5% of branches (1,416 of 1,438) over every RTL file,
+       merged from the Verilator rows of ``dv/tests.txt`` (unit tests and
+       top-level tests on both builds), and hits all 63 cover points. The lowest file is snk_seq_layer.sv at
        89.7% of branches.
 
 Not built yet
@@ -105,6 +105,13 @@ Weaknesses
   at 168. The testbench's class ``snk_bench`` took about 120 of those
   CPU-seconds in a profiled reduced build, because each register access of
   a test expands the AXI4-Lite driver's task in place.
+* To keep CI near 9,000 CPU-seconds, 27 rows run only in ``make
+  test-release`` (listed in the test documentation, section Rows outside
+  CI). In CI the full build's key streaming, backpressure, strided and
+  depthwise layers and rotation sums, and the reduced build's backpressure,
+  layers, rotation sum, full queue and busy Q-channel run in the simulator
+  only. The random test runs on four seeds and its fault variant on six.
+  The moved rows add no line, branch or cover point to ``make coverage``.
 * A simulator run that reaches the runner's time limit while it compiles
   its C files leaves the compiler's temporary files in the top folder of the
   clone.
