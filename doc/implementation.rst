@@ -1000,3 +1000,83 @@ minutes), before the mover's flush fix and the scratchpad's write-data
 select. On the RTL of commit 85c30ef the one-job rotation sum passed in 59
 minutes of wall time on a loaded machine, with its record after 577,334
 cycles as in the RTL row.
+
+Continuous integration
+----------------------
+
+CI runs ``.ci/run`` on a fresh clone: ``make lint``, ``make test`` with the
+simulator's rows, ``make elab``, ``make coverage`` with every Verilator row
+of ``dv/tests.txt``, ``make formal`` and ``make mutants``. It must pass within
+120 minutes on a machine with two cores, and the script prints the wall and
+CPU time of each step, so every CI log shows where the time went.
+
+On two cores the wall time is about half the CPU time, because the test
+runner, the coverage run, the proofs and the mutants each keep every core
+busy. We therefore cut the CPU time, in this order:
+
+* Each simulator run gets one thread. The simulator starts a thread per
+  core in every run, and with one run per core those threads only contend
+  (104 CPU-seconds on one thread and 140 on eight for the reduced build's
+  strided layer).
+* The test runner counts the cores of its own CPU set, so a run pinned to
+  two cores starts two jobs and not one per core of the machine.
+* The model's self-checks run once in ``make test-model`` instead of twice.
+* The unit builds whose rows run for a second are compiled at -O0 for
+  coverage, which halves them (unit-cmd from 242 to 119 CPU-seconds).
+* 27 rows that repeat a CI row's test on another seed or in the other
+  simulator moved to ``make test-release``. Without them the coverage data
+  has the same totals and cover points. The test documentation lists them.
+
+The runner's limit for one run is 900 CPU-seconds, not wall-clock seconds,
+with a wall-clock limit of four times that behind it. A loaded machine
+stretched unit-expand to 737 s of wall time for 241 CPU-seconds, which the
+old 900 s wall-clock limit nearly cut off.
+
+The table compares the last CI run before these changes (commit 85a686d,
+eight cores, loaded by synthesis, layout and gate-level runs) with the
+measurements on two cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 30 20
+
+   * - Step
+     - CPU-seconds before (8 cores)
+     - CPU-seconds after (2 cores)
+     - Wall time on 2 cores
+   * - ``make lint``
+     - 23 (Verilator's own report)
+     - 25
+     - 26 s
+   * - ``make test``
+     - 7,902 in the runner's builds and rows, and the model checks
+     - not finished when this was written
+     - not finished
+   * - ``make elab``
+     - not recorded
+     - 4 (measured alone)
+     - not finished
+   * - ``make coverage``
+     - 5,328
+     - 2,596
+     - 1,495 s
+   * - ``make formal``
+     - not recorded (about 3 minutes of wall time at -j8)
+     - not finished when this was written
+     - not finished
+   * - ``make mutants``
+     - not recorded (465 s of wall time at 8 jobs)
+     - not finished when this was written
+     - not finished
+   * - Whole run
+     - 3,331 s of wall time on eight cores
+     - not finished when this was written
+     - not finished
+
+All runs on two cores were pinned to two cores of the 8-core build machine
+while other jobs loaded it with 8 to 30 runnable processes, so their wall
+times are longer than on a quiet 2-core machine. ``make coverage`` ran on
+its own on commit a89618f, and the other steps in one run of ``.ci/run``
+on a fresh clone of the same commit, started with 90 simulator rows in
+``make test``. In that run, 59 of them had passed after 48 minutes, while
+the machine's load stood at 12 to 42.
