@@ -115,14 +115,13 @@ Weaknesses
 * A simulator run that reaches the runner's time limit while it compiles
   its C files leaves the compiler's temporary files in the top folder of the
   clone.
-* A run of ``.ci/run`` on commit 85a686d took 56 minutes of wall time on
-  an 8-core machine that also ran synthesis, a layout and a gate-level run:
-  ``make test`` 23 minutes (7,876 CPU-seconds in its runs), ``make
-  coverage`` 19 (5,328 CPU-seconds) and ``make mutants`` 8. By its CPU time
-  alone a 2-core machine would come near or past CI's limit of 120 minutes.
-  That was estimated, not measured: a run pinned to 2 of the loaded machine's
-  cores ended three long rows at the runner's 900 s limit and says nothing
-  reliable about a quiet 2-core machine.
+* CI's time on two cores is not yet measured to the end. On commit 85a686d
+  ``.ci/run`` took 56 minutes on eight cores (``make test`` 7,876
+  CPU-seconds in its rows, ``make coverage`` 5,328). On commit a89618f
+  ``make coverage`` alone took 2,596 CPU-seconds, and a run of ``.ci/run``
+  pinned to two cores of the loaded build machine (load 12 to 42) took 26 s
+  for ``make lint`` and had passed 59 of the 90 simulator rows of ``make
+  test`` after 48 minutes.
 * Synthesis lint (``make elab``) warns 42 times that registers behind a
   unit's clock gate read registers clocked on the same edge. The lint takes
   the clock gate as a black box. The wrapper's simulation model makes the
