@@ -1050,12 +1050,12 @@ measurements on two cores.
      - 26 s
    * - ``make test``
      - 7,902 in the runner's builds and rows, and the model checks
-     - not finished when this was written
-     - not finished
+     - 5,064, of which 4,866 in the runner's builds and rows
+     - 2,951 s
    * - ``make elab``
      - not recorded
-     - 4 (measured alone)
-     - not finished
+     - 3
+     - 4 s
    * - ``make coverage``
      - 5,328
      - 2,596
@@ -1077,6 +1077,6 @@ All runs on two cores were pinned to two cores of the 8-core build machine
 while other jobs loaded it with 8 to 30 runnable processes, so their wall
 times are longer than on a quiet 2-core machine. ``make coverage`` ran on
 its own on commit a89618f, and the other steps in one run of ``.ci/run``
-on a fresh clone of the same commit, started with 90 simulator rows in
-``make test``. In that run, 59 of them had passed after 48 minutes, while
-the machine's load stood at 12 to 42.
+on a fresh clone of the same commit, where all 90 simulator rows of ``make
+test`` passed while the machine's load stood at 12 to 42. Formal, mutants
+and the whole run had not finished when this was written.

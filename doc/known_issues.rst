@@ -120,8 +120,8 @@ Weaknesses
   CPU-seconds in its rows, ``make coverage`` 5,328). On commit a89618f
   ``make coverage`` alone took 2,596 CPU-seconds, and a run of ``.ci/run``
   pinned to two cores of the loaded build machine (load 12 to 42) took 26 s
-  for ``make lint`` and had passed 59 of the 90 simulator rows of ``make
-  test`` after 48 minutes.
+  for ``make lint`` and 2,951 s (5,064 CPU-seconds) for ``make test``, all
+  90 rows passing. Formal and mutants had not finished when this was written.
 * Synthesis lint (``make elab``) warns 42 times that registers behind a
   unit's clock gate read registers clocked on the same edge. The lint takes
   the clock gate as a black box. The wrapper's simulation model makes the
