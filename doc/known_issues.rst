@@ -89,10 +89,10 @@ Targets
        without the wire between them.
    * - Coverage
      - 90% of lines and branches
-     - Met. ``make coverage`` gives 99.5% of lines (4,365 of 4,387) and
-       98.5% of branches (1,412 of 1,434) over every RTL file, merged from
-       the unit tests and the top-level Verilator rows on both builds, and
-       hits all 63 cover points. The lowest file is snk_seq_layer.sv at
+     - Met. ``make coverage`` on commit a89618f gives 99.5% of lines (4,372
+       of 4,394) and 98.5% of branches (1,416 of 1,438) over every RTL file,
+       merged from the Verilator rows of ``dv/tests.txt`` (unit tests and
+       top-level tests on both builds), and hits all 63 cover points. The lowest file is snk_seq_layer.sv at
        89.7% of branches.
 
 Not built yet
@@ -112,17 +112,23 @@ Weaknesses
   at 168. The testbench's class ``snk_bench`` took about 120 of those
   CPU-seconds in a profiled reduced build, because each register access of
   a test expands the AXI4-Lite driver's task in place.
+* To keep CI near 9,000 CPU-seconds, 27 rows run only in ``make
+  test-release`` (listed in the test documentation, section Rows outside
+  CI). In CI the full build's key streaming, backpressure, strided and
+  depthwise layers and rotation sums, and the reduced build's backpressure,
+  layers, rotation sum, full queue and busy Q-channel run in the simulator
+  only. The random test runs on four seeds and its fault variant on six.
+  The moved rows add no line, branch or cover point to ``make coverage``.
 * A simulator run that reaches the runner's time limit while it compiles
   its C files leaves the compiler's temporary files in the top folder of the
   clone.
-* A run of ``.ci/run`` on commit 85a686d took 56 minutes of wall time on
-  an 8-core machine that also ran synthesis, a layout and a gate-level run:
-  ``make test`` 23 minutes (7,876 CPU-seconds in its runs), ``make
-  coverage`` 19 (5,328 CPU-seconds) and ``make mutants`` 8. By its CPU time
-  alone a 2-core machine would come near or past CI's limit of 120 minutes.
-  That was estimated, not measured: a run pinned to 2 of the loaded machine's
-  cores ended three long rows at the runner's 900 s limit and says nothing
-  reliable about a quiet 2-core machine.
+* CI's time on two cores is not yet measured to the end. On commit 85a686d
+  ``.ci/run`` took 56 minutes on eight cores (``make test`` 7,876
+  CPU-seconds in its rows, ``make coverage`` 5,328). On commit a89618f
+  ``make coverage`` alone took 2,596 CPU-seconds, and a run of ``.ci/run``
+  pinned to two cores of the loaded build machine (load 12 to 42) took 26 s
+  for ``make lint`` and 2,951 s (5,064 CPU-seconds) for ``make test``, all
+  90 rows passing. Formal and mutants had not finished when this was written.
 * Synthesis lint (``make elab``) warns 42 times that registers behind a
   unit's clock gate read registers clocked on the same edge. The lint takes
   the clock gate as a black box. The wrapper's simulation model makes the
