@@ -89,8 +89,8 @@ Targets
        without the wire between them.
    * - Coverage
      - 90% of lines and branches
-     - Met. ``make coverage`` on commit a89618f gives 99.5% of lines (4,372
-       of 4,394) and 98.5% of branches (1,416 of 1,438) over every RTL file,
+     - Met. ``make coverage`` on commit fe656e9 gives 99.5% of lines (4,382
+       of 4,404) and 98.4% of branches (1,423 of 1,446) over every RTL file,
        merged from the Verilator rows of ``dv/tests.txt`` (unit tests and
        top-level tests on both builds), and hits all 63 cover points. The lowest file is snk_seq_layer.sv at
        89.7% of branches.
@@ -256,12 +256,18 @@ Weaknesses
   ROTSUM job, and no test fails the header write of a CONV job. The fault
   rows of the random test also make the DR-15 case and an AXI_WR record at
   the top level on the full build (seeds 106 and 135), in the simulator only.
-* 22 lines and 22 branches are hit by no test, all listed in
+* 22 lines and 23 branches are hit by no test, all listed in
   ``build/coverage/uncovered.txt`` after ``make coverage``. Most are in the
   sequencer: the expander's stop checks in the states between a layer's
   calls (an abort landing there), the layer walker's WkFinal step, its
   CAPACITY for more groups than one call can output, and its own field
   check, which the command unit's check always meets first from the ports.
+  The branch added on commit dac4d39 is the expander's rule that a setup
+  read's error wins over an abort that reaches it before the setup is done.
+  Two runs of top-red-abort_failed with the error on the first beat of the
+  context read and of the key directory read (not kept as rows) ended the
+  setup before the abort, written 6 cycles after the error beat, reached
+  the sequencer, so no test makes that race.
 * ``make coverage`` took 728 s of wall time and 4,026 CPU-seconds in a run
   of ``.ci/run`` on an 8-core machine that also ran one long simulation,
   against an aim of 10 to 15 minutes.
