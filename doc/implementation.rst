@@ -547,7 +547,7 @@ commit b4464fc gives a netlist identical to the one laid out, byte for byte.
      - 29.7
      - 0
      - 0
-     - not finished
+     - proved from reset
    * - snk_seq_dispatch
      - 259,699
      - 873,631
@@ -820,9 +820,9 @@ The sequencer's two rows were laid out on the RTL and constraints of commit
 scratchpad layout, under a load of about 17, so the run times below say
 little about the tools' speed. The proof times are the equivalence check
 alone. The join of the two halves below is that of commit 85c30ef, because
-it was not run again before the two proofs finished. The dispatcher's proof
-was held for 2.3 minutes at its start until
-the machine had 9 GB free, and that pause is taken out of its wall time.
+it was not run again before the two proofs finished. The first runs of both
+proofs were ended, unfinished, with the shell that had started them, and the
+times below are those of the second runs.
 
 .. list-table:: Run times of the sequencer's halves
    :header-rows: 1
@@ -844,9 +844,9 @@ the machine had 9 GB free, and that pause is taken out of its wall time.
      - 440 s
      - 1.1 GB
    * - Proof of snk_seq_expand after routing
-     - not finished
-     - not finished
-     - not finished
+     - 3.0 min
+     - 207 s
+     - 1.5 GB
 
 The dispatcher grows from 259,699 cells to 873,631 instances. The resizer
 inserted 221,859 hold buffers, nearly all in the repairs after clock tree
