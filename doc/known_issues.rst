@@ -98,9 +98,9 @@ Targets
 Not built yet
 -------------
 
-* Release 1.0 is not stated, because the scratchpad's reduced layout misses
-  on the current RTL (see Targets), and the timing step of the scratchpad's
-  crossbar part in ``make synth`` has not finished on it.
+Every feature of the interface document is built. The full build is
+synthesized and timed in units and parts but not laid out, because even the
+reduced build is past the 40,000 cells of a whole-block layout.
 
 Weaknesses
 ----------
