@@ -1268,15 +1268,15 @@ measurements on two cores.
      - 1,495 s
    * - ``make formal``
      - not recorded (about 3 minutes of wall time at -j8)
-     - not finished when this was written
-     - not finished
+     - not measured on two cores
+     - not measured
    * - ``make mutants``
      - not recorded (465 s of wall time at 8 jobs)
-     - not finished when this was written
-     - not finished
+     - not measured on two cores
+     - not measured
    * - Whole run
      - 3,331 s of wall time on eight cores
-     - not finished when this was written
+     - not finished on two cores
      - not finished
 
 All runs on two cores were pinned to two cores of the 8-core build machine
@@ -1285,4 +1285,43 @@ times are longer than on a quiet 2-core machine. ``make coverage`` ran on
 its own on commit a89618f, and the other steps in one run of ``.ci/run``
 on a fresh clone of the same commit, where all 90 simulator rows of ``make
 test`` passed while the machine's load stood at 12 to 42. Formal, mutants
-and the whole run had not finished when this was written.
+and the whole run had not finished when that run was ended, at 3,159 s,
+with the shell that had started it.
+
+The last run of ``.ci/run`` on a fresh clone of commit fe656e9, which holds
+the tests added for the release (about 720 CPU-seconds of simulator rows),
+passed in 3,512 s of wall time pinned to six cores of the build machine at a
+load of about 20 to 34.
+
+.. list-table:: ``.ci/run`` on commit fe656e9, six cores
+   :header-rows: 1
+
+   * - Step
+     - Wall time
+     - CPU-seconds
+   * - ``make lint``
+     - 23 s
+     - 24
+   * - ``make test``
+     - 1,569 s
+     - 7,016
+   * - ``make elab``
+     - 3 s
+     - 3
+   * - ``make coverage``
+     - 1,115 s
+     - 3,222
+   * - ``make formal``
+     - 102 s
+     - 149
+   * - ``make mutants``
+     - 672 s
+     - 2,140
+   * - Whole run
+     - 3,512 s
+     - 12,554
+
+Its 12,554 CPU-seconds would take about 105 minutes on two cores kept busy,
+under the 120-minute limit but with little margin. The load inflates CPU
+time: the 90 simulator rows that the two-core run and this one share took
+6,017 CPU-seconds here and 4,844 there.

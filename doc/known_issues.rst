@@ -122,13 +122,14 @@ Weaknesses
 * A simulator run that reaches the runner's time limit while it compiles
   its C files leaves the compiler's temporary files in the top folder of the
   clone.
-* CI's time on two cores is not yet measured to the end. On commit 85a686d
-  ``.ci/run`` took 56 minutes on eight cores (``make test`` 7,876
-  CPU-seconds in its rows, ``make coverage`` 5,328). On commit a89618f
-  ``make coverage`` alone took 2,596 CPU-seconds, and a run of ``.ci/run``
-  pinned to two cores of the loaded build machine (load 12 to 42) took 26 s
-  for ``make lint`` and 2,951 s (5,064 CPU-seconds) for ``make test``, all
-  90 rows passing. Formal and mutants had not finished when this was written.
+* CI's time on two cores is not measured to the end. A run of ``.ci/run``
+  on commit a89618f pinned to two cores of the loaded build machine took
+  26 s for ``make lint`` and 2,951 s for ``make test`` before it was ended
+  with the shell that had started it. The last full run, on commit fe656e9
+  and six cores at a load of 20 to 34, passed in 3,512 s and used 12,554
+  CPU-seconds, which would take about 105 minutes on two busy cores against
+  the limit of 120. The aim of half an hour on eight cores is not met on
+  this loaded machine.
 * Synthesis lint (``make elab``) warns 42 times that registers behind a
   unit's clock gate read registers clocked on the same edge. The lint takes
   the clock gate as a black box. The wrapper's simulation model makes the
