@@ -269,8 +269,8 @@ Weaknesses
   context read and of the key directory read (not kept as rows) ended the
   setup before the abort, written 6 cycles after the error beat, reached
   the sequencer, so no test makes that race.
-* ``make coverage`` took 728 s of wall time and 4,026 CPU-seconds in a run
-  of ``.ci/run`` on an 8-core machine that also ran one long simulation,
+* ``make coverage`` took 1,115 s of wall time and 3,222 CPU-seconds in the
+  run of ``.ci/run`` on commit fe656e9, on six cores of a loaded machine,
   against an aim of 10 to 15 minutes.
 * The scratchpad's 128-way read return fits the period on a full-size
   floorplan only if its multiplexer is placed as a tree along the banks. In
