@@ -557,7 +557,7 @@ commit b4464fc gives a netlist identical to the one laid out, byte for byte.
      - 22.7
      - 0
      - 0
-     - not finished
+     - proved from reset
    * - snk_dma
      - 87,127
      - 294,882
@@ -798,29 +798,37 @@ half assumes at its input.
      - Through slack
      - Input slack
      - Joined slack
-   * - ``prime_we``, expander to dispatcher (worst)
-     - 585.3
+   * - ``idle``, dispatcher to expander (worst)
+     - 492.2
      -
-     - 439.8
-     - 186.3
+     - 685.8
+     - 339.2
+   * - ``prime_we``, expander to dispatcher
+     - 610.8
+     -
+     - 637.0
+     - 409.0
    * - ``flush`` to ``uop_ready``, expander to dispatcher and back
-     - 585.3
-     - 494.2
-     - 1,118.0
-     - 519.9
+     - 531.4
+     - 551.6
+     - 1,151.2
+     - 556.6
 
-The worst path to the expander's ``prime_we`` starts at the context read
-port (``rd.rsp_valid``), an input of snk_seq, so its sum keeps the SDC's budget
-at that port, as a layout of the whole unit would. The join covers the
-457 bits with a timed path and the path back through the dispatcher, 458 sums
-in all. The other 30 bits are bits of ``uop`` tied to constants.
+The figures are those of commit 496593c. The dispatcher's ``idle`` comes from
+its units' busy flags (``store_uop.busy`` on the worst path), and the
+expander takes it into its layer walker (``u_layer.kernel_out_addr``). The
+path to the expander's ``prime_we`` starts at the context read port
+(``rd.rsp_valid``), an input of snk_seq, so its sum keeps the SDC's budget at
+that port, as a layout of the whole unit would. The join covers 458 crossings
+with a timed path, the path back through the dispatcher included. The other
+30 bits are bits of ``uop`` tied to constants. On commit 85c30ef the worst
+joined slack was 186.3 ps, on ``prime_we``.
 
 The sequencer's two rows were laid out on the RTL and constraints of commit
 496593c with ``PNR_CORES=2``, beside the other layouts of that commit and a
 scratchpad layout, under a load of about 17, so the run times below say
 little about the tools' speed. The proof times are the equivalence check
-alone. The join of the two halves below is that of commit 85c30ef, because
-it was not run again before the two proofs finished. The first runs of both
+alone. The first runs of both
 proofs were ended, unfinished, with the shell that had started them, and the
 times below are those of the second runs.
 
@@ -836,9 +844,9 @@ times below are those of the second runs.
      - 2,075 s
      - 5.6 GB
    * - Proof of snk_seq_dispatch after routing
-     - not finished
-     - not finished
-     - not finished
+     - 13.7 min
+     - 1,506 s
+     - 6.5 GB
    * - Layout and checks of snk_seq_expand
      - 29 min
      - 440 s

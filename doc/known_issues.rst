@@ -77,16 +77,14 @@ Targets
    * - Layout of the reduced build
      - every net routed, no DRC violation, no negative slack, routed netlist
        equal to the RTL
-     - Met on the current RTL by every unit but the sequencer, whose two
-       halves have no finished proof yet: every net routed, no DRC
+     - Met on the current RTL by every unit: every net routed, no DRC
        violation, no negative slack at WC and BC, and every routed netlist
-       proved equal to its RTL (``make pnr``). snk_spad, on its own macro
-       placement, closes with 75.7 ps of setup at WC and 21.2 ps of hold at
-       BC. The sequencer is laid out as its expander and dispatcher, which
-       close at WC and BC on the current RTL with every net routed and no
-       DRC violation. On the RTL of commit 85c30ef both halves were proved
-       equal to their RTL from reset and joined at WC with 186.3 ps to spare
-       without the wire between them.
+       proved equal to its RTL (``make pnr``). The sequencer is laid out and
+       proved as its expander and dispatcher, from reset, and the two join at
+       WC with 339.2 ps to spare without the wire between them. snk_spad, on
+       its own macro placement, closes with 75.7 ps of setup at WC and
+       21.2 ps of hold at BC. The least setup slack at WC is 49.2 ps
+       (snk_bconv).
    * - Coverage
      - 90% of lines and branches
      - Met. ``make coverage`` on commit fe656e9 gives 99.5% of lines (4,382
