@@ -244,7 +244,8 @@ They are in the implementation document and the known issues.
        port's head is valid, not on the grant. The grant now reaches only
        the pointers, the small fields and the launch register's valid,
        targets and addresses. Cycle behaviour is unchanged.
-     - Scratchpad unit tests (unit-spad rows) and the top-level rows, whose
-       records and cycle counts are the same as before the change on
-       top-red-rotsum, top-red-conv, top-red-backpressure and
-       top-red-queue_full.
+     - Scratchpad unit tests (unit-spad rows), the scratchpad proof in
+       ``make formal`` (head order and data, pops of a valid head), and the
+       top-level rows, whose records and cycle counts are the same as before
+       the change. The reduced scratchpad's layout closes on this RTL
+       (``make pnr``).
