@@ -56,10 +56,13 @@ Targets
      - Met by ``make accuracy`` at commit ee6722a: 2^-24.17 mean and
        2^-21.72 maximum against NumPy, in a run of 45,003,531 cycles with
        read data on 48.4% of them, which took 153 minutes in the simulator on
-       a loaded machine. The RTL changed after that commit only in the
-       mover's flush and in where the scratchpad picks its write data, and
-       the twelve top-level rows run on both gave the same records and
-       cycles.
+       a loaded machine. The RTL changed after that commit in the mover's
+       flush, in where the scratchpad picks its write data and how its port
+       queue pops, and in how a transfer error meets an abort. Of the rows
+       of ``make test`` run by ``.ci/run`` on commits 85a686d and fe656e9,
+       84 gave the same records and cycles, and the six that differ inject
+       bus errors. A run of ``make accuracy`` on commit b4464fc had not
+       finished when this was written.
    * - Core clock, 450 MHz on ASAP7
      - no negative slack
      - Met by the synthesis estimate for every unit of the full build and
