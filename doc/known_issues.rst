@@ -61,7 +61,8 @@ Targets
        queue pops, and in how a transfer error meets an abort. Of the rows
        of ``make test`` run by ``.ci/run`` on commits 85a686d and fe656e9,
        84 gave the same records and cycles, and the six that differ inject
-       bus errors. A run of ``make accuracy`` on commit b4464fc had not
+       bus errors. Twelve top-level rows had given the same records and
+       cycles on ee6722a and 85a686d. A run of ``make accuracy`` on commit b4464fc had not
        finished when this was written.
    * - Core clock, 450 MHz on ASAP7
      - no negative slack
