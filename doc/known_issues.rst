@@ -62,7 +62,7 @@ Targets
        of ``make test`` run by ``.ci/run`` on commits 85a686d and fe656e9,
        84 gave the same records and cycles, and the six that differ inject
        bus errors. Twelve top-level rows had given the same records and
-       cycles on ee6722a and 85a686d. A run of ``make accuracy`` on commit b4464fc had not
+       cycles on ee6722a and 503310e, whose RTL is that of 85a686d. A run of ``make accuracy`` on commit b4464fc had not
        finished when this was written.
    * - Core clock, 450 MHz on ASAP7
      - no negative slack
