@@ -60,10 +60,10 @@ Targets
        flush, in where the scratchpad picks its write data and how its port
        queue pops, and in how a transfer error meets an abort. Of the rows
        of ``make test`` run by ``.ci/run`` on commits 85a686d and fe656e9,
-       84 gave the same records and cycles, and the six that differ inject
-       bus errors. Twelve top-level rows had given the same records and
-       cycles on ee6722a and 503310e, whose RTL is that of 85a686d. A run of ``make accuracy`` on commit b4464fc had not
-       finished when this was written.
+       84 gave the same records and cycles, and the six that differ inject bus
+       errors. Twelve top-level rows had given the same records and cycles on
+       ee6722a and 503310e, whose RTL is that of 85a686d. A run of ``make
+       accuracy`` on commit b4464fc had not finished when this was written.
    * - Core clock, 450 MHz on ASAP7
      - no negative slack
      - Met by the synthesis estimate for every unit of the full build and
