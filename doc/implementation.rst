@@ -99,12 +99,15 @@ snk_spad_bank and snk_spad_arb at commit b4464fc, which changed only the port
 queue and the launch registers. The sources of snk_ntt, snk_lanes, snk_auto,
 snk_bconv and snk_pwr have not changed since commit 85c30ef.
 
-The crossbar part's timing step has no figures. On commit b4464fc it read the
-netlist and both bank models in about 3 minutes of CPU time, and it was still
-in its first slack computation when it was ended from outside the run, after
-767 s of CPU time in all and with 10.4 GB resident, to free memory for a
-layout's proof. Its synthesis figures are complete, and only the report of
-its paths was cut short, to free memory for the timing step.
+The crossbar part's timing step reads the netlist and both of the bank's
+timing models, and its STA figures took 1,531 s of CPU time, 27 minutes of
+wall time and 12.2 GB on commit f782bf2, whose scratchpad sources are those
+of b4464fc. A first run on the same netlist was ended from outside after
+767 s of CPU time, still in its first slack computation, to free memory for
+a layout's proof. The timer's time grows much faster than the number of
+input ports that carry an input delay, and the part has 18,854 port bits.
+Only the synthesis report of the part's paths was cut short, to free memory
+for the timing step.
 
 .. list-table:: Full build, pre-layout (ps)
    :header-rows: 1
@@ -191,10 +194,10 @@ its paths was cut short, to free memory for the timing step.
      - 673,320
      - 0
      - 94
-     - not finished
-     - not finished
-     - not finished
-     - not finished
+     - 117.7
+     - -19.3
+     - 647.4
+     - -27.7
      - 685
      - 7,561
    * - snk_ntt
@@ -253,8 +256,8 @@ its paths was cut short, to free memory for the timing step.
      - 0.4
      - 80
 
-Every unit and part meets 450 MHz at the slow corner by the estimate. The
-crossbar part has no STA figures on this RTL, as explained above. The NTT
+Every unit and part meets 450 MHz at the slow corner by the estimate, and
+the crossbar part by its STA too, with 117.7 ps at WC. The NTT
 unit, the lanes and the converter came out cell for cell as at their last
 RTL changes (commits 7f1ee2b and a526101), with the same figures. The
 sequencer has grown from 139,145 cells at commit e65341b to 330,629, because

@@ -76,8 +76,7 @@ Targets
        1,634 ps from a corner bank's ready to a launch register, 2,094 ps
        from it to the pop of a port queue, and 1,532 ps from a launch
        register to a corner half-bank's access and data registers, against
-       2,222 ps. The STA columns of the scratchpad's crossbar part are not
-       measured on the current RTL (see Weaknesses).
+       2,222 ps. The crossbar part's STA gives 117.7 ps of setup at WC.
    * - Layout of the reduced build
      - every net routed, no DRC violation, no negative slack, routed netlist
        equal to the RTL
@@ -193,14 +192,11 @@ Weaknesses
 * The full scratchpad (64 banks of 512 rows) does not synthesize whole on
   the build machine, which runs out of memory, so it is synthesized in parts
   (bank, port, arbiter, and the crossbar with the banks as black boxes).
-* The timing step of ``make synth`` for the scratchpad's crossbar part has
-  not finished on the current RTL, so its row gives the synthesis estimate
-  alone. Its one run needed 10.4 GB and was ended from outside after 767 s
-  of CPU time, still in its first slack computation, to free memory for a
-  layout's proof. The timer's time grows much faster than the number of
-  input ports that carry an input delay, and the part has 18,854 port bits.
-  For the same reason the bank's timing model takes about 7.5 minutes of CPU
-  time for each corner.
+* The timing step of ``make synth`` for the scratchpad's crossbar part needs
+  12.2 GB and about 25 minutes of CPU time, because the timer's time grows
+  much faster than the number of input ports that carry an input delay, and
+  the part has 18,854 port bits. For the same reason the bank's timing model
+  takes about 7.5 minutes of CPU time for each corner.
 * The mover meets the clock in the full build by 3 ps of the synthesis
   estimate at commit 496593c, on a path from its write buffer to
   ``m_axi_wdata``. The full build is not laid out, so that margin is not
