@@ -63,7 +63,8 @@ Targets
        84 gave the same records and cycles, and the six that differ inject bus
        errors. Twelve top-level rows had given the same records and cycles on
        ee6722a and 503310e, whose RTL is that of 85a686d. A run of ``make
-       accuracy`` on commit b4464fc had not finished when this was written.
+       accuracy`` on commit b4464fc, on a core shared with synthesis, reached
+       the target's wall-clock limit of four hours before its job finished.
    * - Core clock, 450 MHz on ASAP7
      - no negative slack
      - Met by the synthesis estimate for every unit of the full build and
