@@ -487,10 +487,10 @@ module snk_axi_mem
         if (!in_write_window(aw_queue[0].addr + write_beat * BeatBytes))
           fail("axi_mem", $sformatf("write to %h outside the regions the job may write",
                                     aw_queue[0].addr + write_beat * BeatBytes));
-        if (aw_queue[0].resp == RespOkay && check_write_x)
-          check_write_known(aw_queue[0].addr + write_beat * BeatBytes, beat);
-        if (aw_queue[0].resp == RespOkay)
+        if (aw_queue[0].resp == RespOkay) begin
+          if (check_write_x) check_write_known(aw_queue[0].addr + write_beat * BeatBytes, beat);
           snk_tb_mem_write_beat(aw_queue[0].addr + write_beat * BeatBytes, beat.data, beat.strobe);
+        end
         write_beats++;
         last_write_cycle = cycle;
         write_beat++;
