@@ -61,15 +61,6 @@ module snk_cmd
   localparam int unsigned NumCounters = 8;
   localparam int unsigned CycleW = 32;
 
-  // Record fields, bit offsets into the beat
-  localparam int unsigned RecTag = 0;
-  localparam int unsigned RecStatus = 32;
-  localparam int unsigned RecLevel = 40;
-  localparam int unsigned RecValid = 48;
-  localparam int unsigned RecScale = 64;
-  localparam int unsigned RecCycles = 128;
-  localparam int unsigned RecIndex = 160;
-
   localparam int unsigned HeaderCountW = 7;
 
   typedef enum logic [2:0] {
@@ -374,13 +365,16 @@ module snk_cmd
   assign job.id = JobIdW'(job_index);
 
   // Stop and post; the first cause is kept unless a record is lost
+  logic job_failed;
   logic stop_event;
   err_e stop_cause;
+
+  assign job_failed = state == CtlRun && job.done_valid && job.done_err != ERR_NONE;
 
   always_comb begin
     stop_event = 1'b1;
     stop_cause = ERR_NONE;
-    if (state == CtlRun && job.done_valid && job.done_err != ERR_NONE) begin
+    if (job_failed) begin
       stop_cause = job.done_err;
     end else if (reject_now) begin
       stop_cause = head_code;
@@ -400,8 +394,8 @@ module snk_cmd
   // before the abort reached it, and that code is posted in place of ABORT
   logic failed_before_abort;
 
-  assign failed_before_abort = stopping && stop_code == ERR_ABORT && state == CtlRun &&
-      job.done_valid && job.done_err != ERR_NONE && job.done_err != ERR_ABORT;
+  assign failed_before_abort = stopping && stop_code == ERR_ABORT && job_failed &&
+      job.done_err != ERR_ABORT;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
