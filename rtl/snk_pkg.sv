@@ -192,6 +192,17 @@ package snk_pkg;
   localparam int unsigned DescOutStride = 8 * 12;
   localparam int unsigned DescWStride = 8 * 16;
 
+  // Completion record fields, bit positions from the byte offsets of the interface document
+  localparam int unsigned RecTag = 8 * 0;
+  localparam int unsigned RecStatus = 8 * 4;
+  localparam int unsigned RecLevel = 8 * 5;
+  localparam int unsigned RecValid = 8 * 6;
+  localparam int unsigned RecReserved0 = 8 * 7;
+  localparam int unsigned RecScale = 8 * 8;
+  localparam int unsigned RecCycles = 8 * 16;
+  localparam int unsigned RecIndex = 8 * 20;
+  localparam int unsigned RecReserved1 = 8 * 22;
+
   // Header fields of memory objects, bit positions within the header beat
   localparam int unsigned CtLogN = 8 * 0;
   localparam int unsigned CtLevel = 8 * 1;

@@ -263,8 +263,6 @@ module snk_cmd_chk
   // order, and none owed once the unit is idle or posts its error
   localparam int unsigned Tracked = 2 * JobQueueDepth;
   localparam int unsigned TrackW = $clog2(Tracked);
-  localparam int unsigned RecValid = 48;
-  localparam int unsigned RecIndex = 160;
 
   logic [Tracked-1:0][14:0] taken_index;
   logic [TrackW:0] taken_wr;

@@ -147,9 +147,11 @@
 #define SNK_REC_STATUS 4u  /* u8 */
 #define SNK_REC_LEVEL 5u   /* u8 */
 #define SNK_REC_VALID 6u   /* u8, always 1 */
+#define SNK_REC_RESERVED0 7u /* u8, 0 */
 #define SNK_REC_SCALE 8u   /* u64, Q16.32 in bits [47:0] */
 #define SNK_REC_CYCLES 16u /* u32 */
 #define SNK_REC_INDEX 20u  /* u16 */
+#define SNK_REC_RESERVED1 22u /* 0 to the end of the record */
 
 /* Ciphertext header */
 #define SNK_CT_LOG_N 0u /* u8 */
