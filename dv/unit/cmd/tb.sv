@@ -1066,6 +1066,33 @@ module tb;
     wait_idle();
   endtask
 
+  // A record write that fails still completes the job for IRQ_STATUS.DONE,
+  // which follows the IRQ flag of the job alone
+  task automatic test_lost_record_irq();
+    int unsigned entry;
+    setup_ring(4);
+    write_ok(RegIrqEnable, 32'h3);
+    write_ok(RegIrqStatus, 32'h3);
+    write_ok(RegCtrl, CtrlEnable);
+
+    for (int flag = 1; flag >= 0; flag--) begin
+      entry = sw_tail;
+      write_fail[(longint'(CplBase)>>6)+entry] = 1'b1;
+      put_entry(make_conv(next_tag, flag == 1), ERR_NONE);
+      next_tag++;
+      doorbell();
+      wait_status(StatusHalted | StatusBusy, StatusHalted);
+      read_expect(RegStatus, {12'h0, 4'(ERR_AXI_WR), 16'h0004}, 32'h000F_0007);
+      read_expect(RegIrqStatus, (flag == 1) ? 32'h3 : 32'h2);
+      check(irq == 1'b1, "interrupt raised for a lost record");
+      write_fail.delete();
+      write_ok(RegIrqStatus, 32'h3);
+      write_ok(RegCtrl, CtrlEnable | CtrlClearError);
+      wait_idle();
+      read_expect(RegIrqStatus, 0);
+    end
+  endtask
+
   // Output headers: ROTSUM with one, three and 64 outputs, CONV, none for a
   // failed job, a header write that fails, and an abort between the headers
   task automatic test_headers();
@@ -1331,6 +1358,7 @@ module tb;
     test_failures();
     test_abort();
     test_bus_errors();
+    test_lost_record_irq();
     test_headers();
     test_quiescent();
     test_irq_meet();
