@@ -1,7 +1,8 @@
 // Read engine of the mover. Control reads (ring, context) and load bursts
 // share the AR channel through a round-robin arbiter, up to MAX_BURSTS
 // bursts in flight on ARID 0. Read data comes back in issue order, so a FIFO
-// of burst owners steers each beat to its client.
+// of burst owners names the client of each beat. Beats pass through a
+// two-entry buffer, which lets RREADY come from a register at full rate.
 module snk_dma_rd
   import snk_pkg::*;
 #(
@@ -99,7 +100,7 @@ module snk_dma_rd
   assign src_len[SourceSlots-1]   = '0;
   assign src_last[SourceSlots-1]  = 1'b0;
 
-  // Burst owner FIFO
+  // Burst owner FIFO, popped as the last beat of a burst arrives
   logic [MAX_BURSTS-1:0][1:0] owner_mem;
   logic [MAX_BURSTS-1:0]      last_mem;
   logic [        PtrW:0]      push_ptr;
@@ -171,47 +172,101 @@ module snk_dma_rd
     end
   end
 
-  // Read data steering
-  logic [1:0] head_owner;
-  logic       head_last;
-  logic       beat;
+  // Beat buffer. RREADY is registered from the fill the buffer will have
+  // after this cycle, so two entries keep a beat a cycle flowing.
+  localparam int unsigned BeatSlots = 2;
 
-  assign head_owner = owner_mem[pop_ptr[PtrW-1:0]];
-  assign head_last  = last_mem[pop_ptr[PtrW-1:0]];
+  typedef struct packed {
+    logic [AxiDataW-1:0] data;
+    logic                error;
+    logic                last;
+    logic                burst_last;
+    logic [1:0]          owner;
+  } beat_t;
 
+  beat_t [BeatSlots-1:0] beat_mem;
+  logic                  beat_wr_ptr;
+  logic                  beat_rd_ptr;
+  logic [           1:0] beat_count;
+  logic                  rready_q;
+  logic                  r_done;
+  logic                  beat_push;
+  logic                  beat_pop;
+  logic                  head_valid;
+  beat_t                 head;
+
+  // Beats that arrive with no burst known are owed from before a reset, and
+  // are taken and dropped
+  assign m_axi_rready = rst_n && rready_q;
+  assign r_done = m_axi_rvalid && m_axi_rready;
+  assign beat_push = r_done && !fifo_empty;
+  assign head_valid = beat_count != '0;
+  assign head = beat_mem[beat_rd_ptr];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_wr_ptr <= 1'b0;
+      beat_rd_ptr <= 1'b0;
+      beat_count  <= '0;
+      rready_q    <= 1'b1;
+    end else begin
+      logic [1:0] count_next;
+      count_next = beat_count + 2'(beat_push) - 2'(beat_pop);
+      beat_count <= count_next;
+      rready_q   <= 32'(count_next) < BeatSlots;
+      if (beat_push) begin
+        beat_wr_ptr <= !beat_wr_ptr;
+      end
+      if (beat_pop) begin
+        beat_rd_ptr <= !beat_rd_ptr;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_push) begin
+      beat_mem[beat_wr_ptr] <= '{
+          data: m_axi_rdata,
+          error: m_axi_rresp[1],
+          last: m_axi_rlast,
+          burst_last: last_mem[pop_ptr[PtrW-1:0]],
+          owner: owner_mem[pop_ptr[PtrW-1:0]]
+      };
+    end
+  end
+
+  // Steering to the clients
   always_comb begin
     rsp_valid       = '0;
     load_beat_valid = 1'b0;
-    m_axi_rready    = 1'b1;
-    if (!fifo_empty) begin
-      if (head_owner == 2'(SourceLoad)) begin
-        load_beat_valid = m_axi_rvalid;
-        m_axi_rready    = load_beat_ready;
+    beat_pop        = 1'b0;
+    if (head_valid) begin
+      if (head.owner == 2'(SourceLoad)) begin
+        load_beat_valid = 1'b1;
+        beat_pop        = load_beat_ready;
       end else begin
-        rsp_valid[head_owner[0]] = m_axi_rvalid;
-        m_axi_rready             = rsp_ready[head_owner[0]];
+        rsp_valid[head.owner[0]] = 1'b1;
+        beat_pop                 = rsp_ready[head.owner[0]];
       end
     end
-    m_axi_rready = m_axi_rready && rst_n;
   end
 
-  assign rsp_data        = m_axi_rdata;
-  assign rsp_last        = m_axi_rlast && head_last;
-  assign rsp_error       = m_axi_rresp[1];
-  assign load_beat_data  = m_axi_rdata;
-  assign load_beat_error = m_axi_rresp[1];
-  assign beat            = m_axi_rvalid && m_axi_rready && !fifo_empty;
+  assign rsp_data        = head.data;
+  assign rsp_last        = head.last && head.burst_last;
+  assign rsp_error       = head.error;
+  assign load_beat_data  = head.data;
+  assign load_beat_error = head.error;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pop_ptr    <= '0;
       load_count <= '0;
     end else begin
-      if (beat && m_axi_rlast) begin
+      if (beat_push && m_axi_rlast) begin
         pop_ptr <= pop_ptr + 1'b1;
       end
       load_count <= load_count + CountW'(issue && pick == 2'(SourceLoad))
-          - CountW'(beat && m_axi_rlast && head_owner == 2'(SourceLoad));
+          - CountW'(beat_pop && head.last && head.owner == 2'(SourceLoad));
     end
   end
 

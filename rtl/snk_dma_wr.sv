@@ -1,7 +1,9 @@
 // Write engine of the mover. Store bursts and one-beat completion records share
 // AW and W; a burst starts only once all of its beats are buffered, and the
 // next burst starts only after the last W beat of the one before, so at most
-// one burst is ever part-way through the write channels.
+// one burst is ever part-way through the write channels. Every AXI output
+// leaves from a register, and the W beat is loaded into its output register
+// as the one before is taken, so a burst still moves a beat a cycle.
 //
 // An engine-only reset can cut that burst after its AW or some of its W beats
 // were accepted, and the interconnect then still waits for the rest. We keep the
@@ -87,7 +89,6 @@ module snk_dma_wr
 
   // Record buffer
   logic                rec_full;
-  logic                rec_started;
   logic [AxiAddrW-1:0] rec_addr_q;
   logic [AxiDataW-1:0] rec_data_q;
   logic [AxiStrbW-1:0] rec_strb_q;
@@ -117,14 +118,24 @@ module snk_dma_wr
   logic                w_last;
   logic                closing;
 
-  assign m_axi_awvalid = rst_n && burst_active && burst_aw_pending;
+  // W output register. burst_left counts the beats not yet taken on W, so a
+  // beat that sits in the register when the engine is reset is sent again
+  // as an empty one.
+  logic                w_valid_q;
+  logic [AxiDataW-1:0] w_data_q;
+  logic [AxiStrbW-1:0] w_strb_q;
+  logic                w_last_q;
+
+  // The rst_n gate is the one piece of logic on a valid or ready output. It
+  // keeps the first cycle of a reset quiet, which a synchronous clear of the
+  // register cannot do.
+  assign m_axi_awvalid = rst_n && burst_aw_pending;
   assign m_axi_awaddr = burst_addr;
   assign m_axi_awlen = 8'(burst_len);
-  assign m_axi_wvalid  = rst_n && burst_active && burst_left != '0
-      && (orphan || !burst_store || buf_count != '0);
-  assign m_axi_wlast = burst_left == (LenW + 1)'(1);
-  assign m_axi_wdata = orphan ? '0 : burst_store ? buf_mem[buf_rd_ptr[BufPtrW-1:0]] : rec_data_q;
-  assign m_axi_wstrb = orphan ? '0 : burst_store ? '1 : rec_strb_q;
+  assign m_axi_wvalid = rst_n && w_valid_q;
+  assign m_axi_wlast = w_last_q;
+  assign m_axi_wdata = w_data_q;
+  assign m_axi_wstrb = w_strb_q;
 
   assign aw_done = m_axi_awvalid && m_axi_awready;
   assign w_done = m_axi_wvalid && m_axi_wready;
@@ -151,20 +162,55 @@ module snk_dma_wr
   assign store_rsp_error = m_axi_bresp[1];
   assign store_rsp_last  = rsp_last_mem[rsp_pop_ptr[RspPtrW-1:0]];
 
-  // Next burst: records and stores take turns
-  logic [BufPtrW:0] buf_left;
-  logic             store_ok;
-  logic             can_start;
-  logic             start_store;
-  logic             start_rec;
-  logic             prefer_store;
+  // Next burst: records and stores take turns. Every beat of the open burst
+  // is in the W register by the time it closes, so the buffer holds exactly
+  // the beats of later bursts.
+  logic store_ok;
+  logic store_pick;
+  logic can_start;
+  logic start_store;
+  logic start_rec;
+  logic prefer_store;
 
-  assign buf_left = buf_count - (BufPtrW + 1)'(w_done && burst_store && !orphan);
-  assign store_ok = store_burst_valid && 32'(buf_left) >= 32'(store_burst_len) + 1;
+  assign store_ok = store_burst_valid && 32'(buf_count) >= 32'(store_burst_len) + 1;
+  assign store_pick = store_ok && (prefer_store || !rec_full);
   assign can_start = rst_n && !drain && (!burst_active || closing) && 32'(writes_out) < MAX_WRITES;
-  assign start_store = can_start && store_ok && (prefer_store || !rec_full || rec_started);
-  assign start_rec = can_start && rec_full && !rec_started && !start_store;
+  assign start_store = can_start && store_pick;
+  assign start_rec = can_start && rec_full && !store_pick;
   assign store_burst_ready = start_store;
+
+  // Next W beat: the open burst's own while it has beats left to load, else
+  // the first beat of the burst that starts. The source is picked from
+  // registers alone, and only the load enable waits for WREADY.
+  logic [LenW:0] unloaded;
+  logic          load_open;
+  logic          load_zero;
+  logic          load_store;
+  logic          w_load;
+
+  assign unloaded = burst_left - (LenW + 1)'(w_valid_q);
+  assign load_open = burst_active && unloaded != '0;
+  assign load_zero = load_open && orphan;
+  assign load_store = load_open ? burst_store : store_pick;
+  assign w_load = rst_n && (!w_valid_q || w_done) && (load_open || start_store || start_rec);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_valid_q <= 1'b0;
+    end else if (w_load) begin
+      w_valid_q <= 1'b1;
+    end else if (w_done) begin
+      w_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (w_load) begin
+      w_data_q <= load_zero ? '0 : load_store ? buf_mem[buf_rd_ptr[BufPtrW-1:0]] : rec_data_q;
+      w_strb_q <= load_zero ? '0 : load_store ? '1 : rec_strb_q;
+      w_last_q <= load_open ? unloaded == (LenW + 1)'(1) : !store_pick || store_burst_len == '0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (cold) begin
@@ -207,7 +253,6 @@ module snk_dma_wr
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rec_full     <= 1'b0;
-      rec_started  <= 1'b0;
       prefer_store <= 1'b0;
       buf_wr_ptr   <= '0;
       buf_rd_ptr   <= '0;
@@ -218,11 +263,7 @@ module snk_dma_wr
         rec_full <= 1'b1;
       end
       if (start_rec) begin
-        rec_started <= 1'b1;
-      end
-      if (w_done && !burst_store && !orphan) begin
-        rec_full    <= 1'b0;
-        rec_started <= 1'b0;
+        rec_full <= 1'b0;
       end
       if (start_store) begin
         prefer_store <= 1'b0;
@@ -236,7 +277,7 @@ module snk_dma_wr
         if (beat_valid && beat_ready) begin
           buf_wr_ptr <= buf_wr_ptr + 1'b1;
         end
-        if (w_done && burst_store && !orphan) begin
+        if (w_load && load_store && !load_zero) begin
           buf_rd_ptr <= buf_rd_ptr + 1'b1;
         end
       end

@@ -31,6 +31,16 @@ module snk_dma_chk
     input logic                spad_rd_ready,
     input logic [SpadRowW-1:0] spad_rd_row,
 
+    input logic                rd_ar_pending,
+    input logic                rd_rready_q,
+    input logic [         1:0] rd_beats_held,
+    input logic                wr_aw_pending,
+    input logic [AxiAddrW-1:0] wr_burst_addr,
+    input logic                wr_valid_q,
+    input logic [AxiDataW-1:0] wr_data_q,
+    input logic [AxiStrbW-1:0] wr_strb_q,
+    input logic                wr_last_q,
+
     input logic       rd_issue,
     input logic [1:0] rd_pick,
     input logic [1:0] ctrl_rsp_valid,
@@ -50,6 +60,14 @@ module snk_dma_chk
 
   default clocking cb @(posedge clk);
   endclocking
+
+  // Every output is a register. Valid and ready are gated by rst_n alone.
+  a_outputs_registered :
+  assert property (m_axi_awvalid === (rst_n && wr_aw_pending) && m_axi_awaddr === wr_burst_addr
+                   && m_axi_wvalid === (rst_n && wr_valid_q) && m_axi_wdata === wr_data_q
+                   && m_axi_wstrb === wr_strb_q && m_axi_wlast === wr_last_q
+                   && m_axi_arvalid === (rst_n && rd_ar_pending) && m_axi_rready === (rst_n && rd_rready_q)
+                   && m_axi_bready === rst_n);
 
   // Nothing valid or ready in reset
   a_quiet_in_reset :
@@ -118,6 +136,10 @@ module snk_dma_chk
   a_wlast :
   assert property (disable iff (!rst_n) m_axi_wvalid |-> m_axi_wlast == (w_index == m_axi_awlen));
 
+  // A burst starts only with all its beats buffered, so it sends one a cycle
+  a_w_full_rate :
+  assert property (disable iff (!rst_n) m_axi_wvalid && m_axi_wready && !m_axi_wlast |=> m_axi_wvalid);
+
   a_w_in_burst :
   assert property (disable iff (!rst_n) m_axi_wvalid || m_axi_awvalid |-> burst_open);
 
@@ -177,16 +199,45 @@ module snk_dma_chk
   a_read_count :
   assert property (disable iff (!rst_n) 32'(read_bursts) == 32'(read_count));
 
+  // Beats taken on R wait in the mover for their client, in order
+  localparam int unsigned HeldBeats = 4;
+
+  logic [HeldBeats-1:0][1:0] held_owner;
+  logic [$clog2(HeldBeats):0] held_wr;
+  logic [$clog2(HeldBeats):0] held_rd;
+  logic [$clog2(HeldBeats):0] held_count;
+
+  assign held_count = held_wr - held_rd;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_wr <= '0;
+      held_rd <= '0;
+    end else begin
+      if (m_axi_rvalid && m_axi_rready && read_known) begin
+        held_owner[held_wr[$clog2(HeldBeats)-1:0]] <= read_head;
+        held_wr <= held_wr + 1'b1;
+      end
+      if ((client_valid & client_ready) != '0) begin
+        held_rd <= held_rd + 1'b1;
+      end
+    end
+  end
+
   a_beat_to_owner :
-  assert property (disable iff (!rst_n) rst_n && m_axi_rvalid && read_known |->
-                   client_valid == (3'b001 << read_head) && m_axi_rready == client_ready[read_head]);
+  assert property (disable iff (!rst_n) client_valid != '0 |->
+                   held_count != '0 && client_valid == (3'b001 << held_owner[held_rd[$clog2(
+      HeldBeats
+  )-1:0]]));
+
+  a_beats_held :
+  assert property (disable iff (!rst_n) 32'(rd_beats_held) == 32'(held_count));
+
+  a_beat_offered :
+  assert property (disable iff (!rst_n) held_count != '0 |-> client_valid != '0);
 
   a_stale_beat_dropped :
-  assert property (disable iff (!rst_n) rst_n && m_axi_rvalid && !read_known |->
-                   client_valid == '0 && m_axi_rready);
-
-  a_client_beat_from_r :
-  assert property (disable iff (!rst_n) client_valid != '0 |-> m_axi_rvalid);
+  assert property (disable iff (!rst_n) rst_n && m_axi_rvalid && !read_known |-> m_axi_rready);
 
   // Write responses: each to the client whose burst it is, once
   logic [MaxWriteBursts-1:0] write_store;
@@ -304,6 +355,15 @@ bind snk_dma snk_dma_chk u_dma_chk (
     .m_axi_rvalid   (m_axi_rvalid),
     .m_axi_rlast    (m_axi_rlast),
     .m_axi_bvalid   (m_axi_bvalid),
+    .rd_ar_pending  (u_rd.ar_pending),
+    .rd_rready_q    (u_rd.rready_q),
+    .rd_beats_held  (u_rd.beat_count),
+    .wr_aw_pending  (u_wr.burst_aw_pending),
+    .wr_burst_addr  (u_wr.burst_addr),
+    .wr_valid_q     (u_wr.w_valid_q),
+    .wr_data_q      (u_wr.w_data_q),
+    .wr_strb_q      (u_wr.w_strb_q),
+    .wr_last_q      (u_wr.w_last_q),
     .rd_issue       (u_rd.issue),
     .rd_pick        (u_rd.pick),
     .ctrl_rsp_valid (ctrl_rsp_valid),
