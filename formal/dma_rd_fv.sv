@@ -216,27 +216,48 @@ module dma_rd_fv
     end
   end
 
+  // Beats taken on R for a live burst, oldest first, until a client takes them
+  logic [1:0][1:0] held_owner;
+  logic [1:0]      held_count;
+  logic            client_take;
+
+  assign client_take = (load_beat_valid && load_beat_ready) || ((rsp_valid & rsp_ready) != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_count <= '0;
+    end else begin
+      logic [1:0][1:0] owners;
+      logic [1:0] count;
+      owners = held_owner;
+      count  = held_count;
+      if (client_take) begin
+        owners[0] = owners[1];
+        count     = count - 1'b1;
+      end
+      if (r_fire && !head_stale) begin
+        owners[count[0]] = head_owner;
+        count            = count + 1'b1;
+      end
+      held_owner <= owners;
+      held_count <= count;
+    end
+  end
+
   // Each beat goes to the client that asked for its burst, and to no other
   always_comb begin
     if (started && rst_n) begin
-      if (!m_axi_rvalid || head_stale) begin
+      if (held_count == '0) begin
         assert (rsp_valid == '0);
         assert (!load_beat_valid);
+      end else begin
+        assert (load_beat_valid == (held_owner[0] == 2'(OwnerLoad)));
+        for (int c = 0; c < 2; c++) begin
+          assert (rsp_valid[c] == (held_owner[0] == 2'(c)));
+        end
       end
       if (m_axi_rvalid && head_stale) begin
         assert (m_axi_rready);
-      end
-      if (m_axi_rvalid && !head_stale) begin
-        assert (load_beat_valid == (head_owner == 2'(OwnerLoad)));
-        for (int c = 0; c < 2; c++) begin
-          assert (rsp_valid[c] == (head_owner == 2'(c)));
-          if (head_owner == 2'(c)) begin
-            assert (m_axi_rready == rsp_ready[c]);
-          end
-        end
-        if (head_owner == 2'(OwnerLoad)) begin
-          assert (m_axi_rready == load_beat_ready);
-        end
       end
 
       // One burst at a time, and the limit holds
@@ -256,6 +277,17 @@ module dma_rd_fv
       pending_owner = ar_owner;
 
       assert (32'(shadow_count) <= Bursts);
+      assert (held_count <= 2'd2);
+      assert (dut.beat_count == held_count);
+      assert (dut.rready_q == (held_count < 2'd2));
+      assert (dut.beat_wr_ptr == (dut.beat_rd_ptr ^ held_count[0]));
+      assert (stale == '0 || held_count == '0);
+      for (int i = 0; i < 2; i++) begin
+        if (i < 32'(held_count)) begin
+          assert (held_owner[i] != 2'd3);
+          assert (dut.beat_mem[dut.beat_rd_ptr ^ i[0]].owner == held_owner[i]);
+        end
+      end
       assert (shadow_live <= shadow_count);
       assert (CountW'(dut.push_ptr - dut.pop_ptr) == shadow_live + CountW'(dut.ar_pending));
       assert (stale == '0 || (shadow_live == '0 && !dut.ar_pending));

@@ -342,9 +342,14 @@ module dma_wr_fv
       if (dut.rec_full) begin
         assert (dut.rec_addr_q[AxiAddrW-1-:2] == KindRecord);
       end
-      if (dut.rec_started) begin
-        assert (dut.rec_full && dut.burst_active && !dut.burst_store && !dut.orphan &&
-                (dut.burst_left == 5'd1));
+      assert (!dut.burst_aw_pending || dut.burst_active);
+      assert (dut.reset_history[0] || !dut.w_valid_q);
+      if (dut.w_valid_q) begin
+        assert (dut.burst_active && (dut.burst_left != '0));
+        assert (dut.w_last_q == (dut.burst_left == 5'd1));
+        if (dut.orphan) begin
+          assert (dut.w_strb_q == '0);
+        end
       end
 
       if (!dut.burst_active) begin

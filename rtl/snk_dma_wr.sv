@@ -189,10 +189,10 @@ module snk_dma_wr
   logic          w_load;
 
   assign unloaded = burst_left - (LenW + 1)'(w_valid_q);
-  assign load_open = burst_active && unloaded != '0;
+  assign load_open = burst_active && unloaded != '0 && (orphan || !burst_store || buf_count != '0);
   assign load_zero = load_open && orphan;
   assign load_store = load_open ? burst_store : store_pick;
-  assign w_load = rst_n && (!w_valid_q || w_done) && (load_open || start_store || start_rec);
+  assign w_load = rst_n && !cold && (!w_valid_q || w_done) && (load_open || start_store || start_rec);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
