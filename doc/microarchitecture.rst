@@ -42,7 +42,9 @@ Units
    * - Memory mover
      - snk_dma
      - The only AXI4 manager. 36-bit pack and unpack gearboxes, 32 read and
-       16 write bursts outstanding, control reads for the other units
+       16 write bursts outstanding, control reads for the other units.
+       Every manager output is driven from a register, and valid and ready
+       are also gated by reset.
    * - Scratchpad
      - snk_spad
      - BANKS banks of BANK_ROWS rows, each bank two single-port half-banks,
