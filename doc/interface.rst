@@ -861,8 +861,9 @@ closed.
 
 A reset held low for ``snk_pkg::ColdResetCycles`` (32) or more consecutive
 cycles with the clock running is a cold reset and clears the record. The mover
-detects it with a 32-stage shift register of ``rst_n``, which needs no initial
-value. A power-on reset must therefore last at least 32 cycles, and an engine
+detects it from ``rst_n`` and a 31-stage shift register of its earlier values,
+which needs no initial value, and clears the record at the clock edge that ends
+the 32nd cycle, so no stale request follows the reset. A power-on reset must therefore last at least 32 cycles, and an engine
 reset in mid-traffic, which keeps the interconnect consistent, must last from
 ``snk_pkg::MinResetCycles`` (8) to 31 cycles. A cold reset may be given in
 mid-traffic only together with a reset of the interconnect.
@@ -897,7 +898,10 @@ when QREQn rises.
 ``qactive`` is high while any of the conditions above holds. It is also driven
 combinationally from ``s_axil_awvalid`` and ``s_axil_arvalid``, because the
 SoC may stop the clock while quiescent, and a register access must still
-wake it. This is the one combinational path from an input to an output.
+wake it. Besides it, only ``rst_n`` reaches an output through logic. The
+manager's valid and ready outputs are registers gated with ``rst_n``, so that
+they are low from the first cycle of a reset, which a synchronous clear cannot
+give. Every other output of the memory port comes straight from a register.
 
 Clock gating and bank sleep
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -98,17 +98,17 @@ module dma_wr_fv
   );
 
   // Reset history: a cold reset resets the interconnect too
-  logic [ColdCycles-1:0] low_history;
+  logic [ColdCycles-2:0] low_history;
   logic                  cold;
   logic [ColdCycles:0]   start_count = '0;
   logic                  started;
   logic                  rst_n_q;
 
-  assign cold = (low_history == '0);
+  assign cold = !rst_n && (low_history == '0);
   assign started = (32'(start_count) > ColdCycles);
 
   always_ff @(posedge clk) begin
-    low_history <= {low_history[ColdCycles-2:0], rst_n};
+    low_history <= {low_history[ColdCycles-3:0], rst_n};
     rst_n_q     <= rst_n;
     if (!started) begin
       start_count <= start_count + 1'b1;
@@ -314,7 +314,7 @@ module dma_wr_fv
 
   always_comb begin
     if (!started) begin
-      for (int i = 0; i < ColdCycles; i++) begin
+      for (int i = 0; i < ColdCycles - 1; i++) begin
         if (i < 32'(start_count)) begin
           assert (!low_history[i] && !dut.reset_history[i]);
         end

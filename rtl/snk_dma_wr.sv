@@ -77,15 +77,17 @@ module snk_dma_wr
     $error("snk_dma_wr: MAX_WRITES %0d is not a power of two", MAX_WRITES);
   end
 
-  // Cold reset: rst_n low for the whole history window, whatever the start state
-  logic [COLD_RESET_CYCLES-1:0] reset_history;
+  // Cold reset: rst_n low now and for the whole history window before, whatever
+  // the start state. The current cycle counts, so the burst record is cleared
+  // at the last edge of the reset and no stale AWVALID follows it.
+  logic [COLD_RESET_CYCLES-2:0] reset_history;
   logic                         cold;
 
   always_ff @(posedge clk) begin
-    reset_history <= {reset_history[COLD_RESET_CYCLES-2:0], rst_n};
+    reset_history <= {reset_history[COLD_RESET_CYCLES-3:0], rst_n};
   end
 
-  assign cold = reset_history == '0;
+  assign cold = !rst_n && reset_history == '0;
 
   // Record buffer
   logic                rec_full;
