@@ -775,6 +775,311 @@ static int ntt_tool(int inverse) {
   return 0;
 }
 
+/* Largest limb count that completes, per build, ring degree and job shape */
+typedef struct {
+  const char *name;
+  int op;
+  int rotations;
+  int outputs;
+  int rescale;
+  int height;
+  int ch_in;
+  int ch_out;
+  int stride;
+} limit_shape_t;
+
+typedef struct {
+  const char *name;
+  int lanes;
+  int banks;
+  int bank_rows;
+  int max_log_n;
+} limit_build_t;
+
+typedef struct {
+  int limbs;
+  int dnum;
+  int special;
+  int hole;
+  int best[4][2];
+  int code[33][4][2];
+} limit_cell_t;
+
+/* The largest ws_size that the descriptor field holds */
+#define LIMIT_WORKSPACE 0xFFFFFFC0ll
+#define LIMIT_SHAPES 9
+
+/* A CONV shape of height 0 is 32 x 32 with N/2048 channels in and out, so it fills the slots */
+static const limit_shape_t limit_shapes[LIMIT_SHAPES] = {
+    {"ROTSUM R=1 O=1", 2, 1, 1, 0, 0, 0, 0, 0},
+    {"ROTSUM R=1 O=1 RESCALE", 2, 1, 1, 1, 0, 0, 0, 0},
+    {"ROTSUM R=8 O=1", 2, 8, 1, 0, 0, 0, 0, 0},
+    {"ROTSUM R=8 O=1 RESCALE", 2, 8, 1, 1, 0, 0, 0, 0},
+    {"ROTSUM R=8 O=8", 2, 8, 8, 0, 0, 0, 0, 0},
+    {"ROTSUM R=8 O=8 RESCALE", 2, 8, 8, 1, 0, 0, 0, 0},
+    {"CONV 3x3/1 8x8x4", 1, 0, 0, 0, 8, 4, 4, 1},
+    {"CONV 3x3/1 32x32xN/2048", 1, 0, 0, 0, 0, 0, 0, 1},
+    {"CONV 3x3/2 16x16x16 to 8x8x32", 1, 0, 0, 0, 16, 16, 32, 2},
+};
+
+static const limit_build_t limit_builds[2] = {
+    {"full", 64, 64, 512, 16},
+    {"reduced", 8, 8, 4096, 12},
+};
+
+static limit_cell_t limit_cells[2][5][LIMIT_SHAPES];
+
+static snk_conv_t limit_conv(const limit_shape_t *shape, int slots) {
+  snk_conv_t cv;
+  memset(&cv, 0, sizeof(cv));
+  cv.height = shape->height ? shape->height : 32;
+  cv.width = cv.height;
+  cv.ch_in = shape->height ? shape->ch_in : slots / 1024;
+  cv.ch_out = shape->height ? shape->ch_out : slots / 1024;
+  cv.gap = 1;
+  cv.kernel = 3;
+  cv.stride = shape->stride;
+  return cv;
+}
+
+static int limit_keyed(const uint32_t *dir, int first, int count, int entries) {
+  for (int i = first; i < first + count && i < entries; i++) {
+    if (dir[i] != 1) return 1;
+  }
+  return 0;
+}
+
+static int limit_log2(int x) {
+  int r = 0;
+  while ((1 << r) < x) r++;
+  return r;
+}
+
+static int limit_special(int limbs, int dnum, int plus) {
+  int special = (limbs + dnum - 1) / dnum + plus;
+  return special <= 32 && limbs + special <= 64 ? special : 0;
+}
+
+/*
+ * Code of one job with the workspace at its largest, call by call as in the interface
+ * specification. The ring degree is patched into a context made at N = 8, because the rule
+ * reads only N, alpha, dnum and k, and twiddles at N = 2^16 would stretch the sweep to
+ * minutes. limit_confirm checks each limit against the model's own job prediction.
+ */
+static int limit_job(const limit_build_t *target, snk_ctx_t *ctx, const limit_shape_t *shape) {
+  snk_build_t build = {target->lanes, target->banks, target->bank_rows};
+  snk_plan_t plan;
+  int l = ctx->top;
+
+  if (ctx->log_n > target->max_log_n) return SNK_ERR_DESC;
+  if (shape->op == 2) {
+    if (shape->rescale && l == 0) return SNK_ERR_LEVEL;
+    snk_call_t call = {l, shape->rotations, shape->outputs, 0, shape->rescale, 1};
+    return snk_capacity_call(&build, ctx, &call, LIMIT_WORKSPACE, &plan);
+  }
+
+  snk_conv_t cv = limit_conv(shape, ctx->slots);
+  if (snk_conv_derive(&cv, ctx->slots)) return SNK_ERR_DESC;
+  if (l < 2) return SNK_ERR_LEVEL;
+  long long own = (long long)(cv.groups + 4) * (64 + 2ll * (l + 1) * ctx->n * 9 / 2);
+  if (cv.groups > 64 || cv.per_group > 64 || own > LIMIT_WORKSPACE) return SNK_ERR_CAPACITY;
+
+  int entries = snk_conv_keydir(ctx, &cv, NULL, 0);
+  uint32_t *dir = (uint32_t *)malloc(sizeof(uint32_t) * entries);
+  snk_conv_keydir(ctx, &cv, dir, entries);
+  long long left = LIMIT_WORKSPACE - own;
+  int f2 = cv.kernel * cv.kernel;
+  int sums = 2 * limit_log2(cv.gap) + limit_log2(cv.t_in);
+  int replications = limit_log2(cv.copies_out);
+  int next = f2;
+  int failed = 0;
+
+  /* kernel, then per group the channel sums or a rescale, and the placement */
+  snk_call_t kernel = {l, f2, cv.groups, 0, 0, limit_keyed(dir, 0, f2, entries)};
+  failed |= snk_capacity_call(&build, ctx, &kernel, left, &plan);
+  for (int g = 0; g < cv.groups; g++) {
+    for (int s = 0; s < sums; s++) {
+      snk_call_t sum = {l, 2, 1, 1, s == sums - 1, 1};
+      failed |= snk_capacity_call(&build, ctx, &sum, left, &plan);
+      next += 2;
+    }
+    if (sums == 0) {
+      snk_call_t rescale = {l, 1, 1, 1, 1, 0};
+      failed |= snk_capacity_call(&build, ctx, &rescale, left, &plan);
+    }
+    snk_call_t place = {l - 1, cv.per_group, 1, 0, 0,
+                        limit_keyed(dir, next, cv.per_group, entries)};
+    failed |= snk_capacity_call(&build, ctx, &place, left, &plan);
+    next += cv.per_group;
+  }
+
+  /* replication, or the final rescale */
+  for (int e = 0; e < replications; e++) {
+    snk_call_t copy = {l - 1, 2, 1, 1, e == replications - 1, 1};
+    failed |= snk_capacity_call(&build, ctx, &copy, left, &plan);
+  }
+  if (replications == 0) {
+    snk_call_t rescale = {l - 1, 1, 1, 1, 1, 0};
+    failed |= snk_capacity_call(&build, ctx, &rescale, left, &plan);
+  }
+  free(dir);
+  return failed ? SNK_ERR_CAPACITY : SNK_OK;
+}
+
+/* The same job as a test case, predicted by the model at its real ring degree */
+static int limit_predict(const limit_build_t *target, int log_n, const limit_shape_t *shape,
+                         int limbs, int dnum, int special) {
+  int h = snk_model_new(1);
+  const char *names[] = {"op",    "log_n", "top",       "special",   "dnum",     "ws_size",
+                         "lanes", "banks", "bank_rows", "max_log_n", "max_limbs"};
+  long long values[] = {shape->op,         log_n,          limbs - 1,         special,
+                        dnum,              LIMIT_WORKSPACE, target->lanes,     target->banks,
+                        target->bank_rows, target->max_log_n, 32};
+  for (int i = 0; i < 11; i++) snk_model_set(h, names[i], values[i]);
+  if (shape->op == 2) {
+    snk_model_set(h, "rotations", shape->rotations);
+    snk_model_set(h, "outputs", shape->outputs);
+    snk_model_set(h, "rescale", shape->rescale);
+    if (shape->rotations == 1) snk_model_set(h, "rot0", 1);
+  } else {
+    snk_conv_t cv = limit_conv(shape, 1 << (log_n - 1));
+    const char *geometry[] = {"height", "width",  "channels_in", "channels_out",
+                              "gap",    "kernel", "stride",      "depthwise"};
+    long long fields[] = {cv.height, cv.width, cv.ch_in, cv.ch_out, 1, 3, cv.stride, 0};
+    for (int i = 0; i < 8; i++) snk_model_set(h, geometry[i], fields[i]);
+  }
+  int code = snk_model_predict(h);
+  snk_model_free(h);
+  return code;
+}
+
+static int limit_confirm(int b, int log_n, int s, int limbs, int dnum, int plus) {
+  const limit_cell_t *cell = &limit_cells[b][log_n - 12][s];
+  int special = limit_special(limbs, dnum, plus);
+  if (limbs > 32 || !special) return 1;
+  int swept = cell->code[limbs][dnum - 1][plus];
+  int code = limit_predict(&limit_builds[b], log_n, &limit_shapes[s], limbs, dnum, special);
+  if (code != swept) {
+    printf("FAIL %s 2^%d %s n=%d dnum %d k %d: sweep %d, model prediction %d\n",
+           limit_builds[b].name, log_n, limit_shapes[s].name, limbs, dnum, special, swept, code);
+  }
+  return code == swept;
+}
+
+static void limit_sweep(void) {
+  memset(limit_cells, 0, sizeof(limit_cells));
+  for (int limbs = 1; limbs <= 32; limbs++) {
+    for (int dnum = 1; dnum <= 4; dnum++) {
+      for (int plus = 0; plus < 2; plus++) {
+        int special = limit_special(limbs, dnum, plus);
+        snk_ctx_t ctx;
+        if (!special || snk_ctx_init(&ctx, 3, limbs - 1, special, dnum)) continue;
+        for (int b = 0; b < 2; b++) {
+          for (int log_n = 12; log_n <= 16; log_n++) {
+            ctx.log_n = log_n;
+            ctx.n = 1 << log_n;
+            ctx.slots = ctx.n / 2;
+            for (int s = 0; s < LIMIT_SHAPES; s++) {
+              limit_cell_t *cell = &limit_cells[b][log_n - 12][s];
+              int code = limit_job(&limit_builds[b], &ctx, &limit_shapes[s]);
+              cell->code[limbs][dnum - 1][plus] = code;
+              if (code != SNK_OK) continue;
+              cell->best[dnum - 1][plus] = limbs;
+              if (limbs > cell->limbs) {
+                if (cell->limbs && limbs > cell->limbs + 1 && !cell->hole) cell->hole = cell->limbs + 1;
+                cell->limbs = limbs;
+                cell->dnum = dnum;
+                cell->special = special;
+              }
+            }
+          }
+        }
+        snk_ctx_free(&ctx);
+      }
+    }
+  }
+}
+
+/* One cell of the table: the limit, with the RESCALE shape's in parentheses when it differs */
+static void limit_entry(char *row, int b, int log_n, int s, int rescaled) {
+  const limit_cell_t *plain = &limit_cells[b][log_n - 12][s];
+  const limit_cell_t *scaled = &limit_cells[b][log_n - 12][s + 1];
+  char text[16];
+  if (plain->code[3][0][0] == SNK_ERR_DESC) {
+    snprintf(text, sizeof(text), "DESC");
+  } else if (!plain->limbs) {
+    snprintf(text, sizeof(text), "none");
+  } else if (rescaled && scaled->limbs != plain->limbs) {
+    snprintf(text, sizeof(text), "%d (%d)", plain->limbs, scaled->limbs);
+  } else {
+    snprintf(text, sizeof(text), "%d", plain->limbs);
+  }
+  sprintf(row + strlen(row), " %-9s", text);
+}
+
+static void limit_table(void) {
+  const char *rule = "======= ===== ========= ========= ========= ========= ========= ========";
+  printf("%s\n", rule);
+  printf("Build   N     ROTSUM    ROTSUM    ROTSUM    CONV 3x3  CONV 3x3  CONV 3x3\n");
+  printf("              R=1 O=1   R=8 O=1   R=8 O=8   8x8x4     32x32     accuracy\n");
+  printf("%s\n", rule);
+  for (int b = 0; b < 2; b++) {
+    for (int log_n = 12; log_n <= limit_builds[b].max_log_n; log_n++) {
+      char row[128];
+      snprintf(row, sizeof(row), "%-7s 2^%-3d", limit_builds[b].name, log_n);
+      limit_entry(row, b, log_n, 0, 1);
+      limit_entry(row, b, log_n, 2, 1);
+      limit_entry(row, b, log_n, 4, 1);
+      for (int s = 6; s < LIMIT_SHAPES; s++) limit_entry(row, b, log_n, s, 0);
+      for (size_t end = strlen(row); end > 0 && row[end - 1] == ' '; end--) row[end - 1] = '\0';
+      printf("%s\n", row);
+    }
+  }
+  printf("%s\n", rule);
+}
+
+/*
+ * The largest n = L + 1 that completes for each build, ring degree and job shape, over
+ * dnum 1 to 4 and k = alpha or alpha + 1, with the workspace at its largest
+ */
+static int limits(void) {
+  int ok = 1;
+  limit_sweep();
+  for (int b = 0; b < 2; b++) {
+    for (int log_n = 12; log_n <= limit_builds[b].max_log_n; log_n++) {
+      for (int s = 0; s < LIMIT_SHAPES; s++) {
+        const limit_cell_t *cell = &limit_cells[b][log_n - 12][s];
+        printf("%-7s 2^%d  %-30s", limit_builds[b].name, log_n, limit_shapes[s].name);
+        if (cell->limbs) {
+          printf(" n %2d (dnum %d, k %2d)", cell->limbs, cell->dnum, cell->special);
+        } else {
+          printf(" none             ");
+        }
+        for (int plus = 0; plus < 2; plus++) {
+          printf("  k=alpha%s:", plus ? "+1" : "  ");
+          for (int d = 0; d < 4; d++) printf(" %2d", cell->best[d][plus]);
+        }
+        if (cell->hole) printf("  first gap at n %d", cell->hole);
+        printf("\n");
+
+        /* the model's own prediction at the limit and, with every dnum and k, one above it */
+        if (cell->limbs) {
+          int plus = cell->special - limit_special(cell->limbs, cell->dnum, 0);
+          ok &= limit_confirm(b, log_n, s, cell->limbs, cell->dnum, plus);
+        }
+        for (int d = 1; d <= 4; d++) {
+          for (int plus = 0; plus < 2; plus++) {
+            ok &= limit_confirm(b, log_n, s, cell->limbs ? cell->limbs + 1 : 3, d, plus);
+          }
+        }
+      }
+    }
+  }
+  printf("%s\n\n", ok ? "sweep agrees with the model's prediction" : "FAIL sweep");
+  limit_table();
+  return ok ? 0 : 1;
+}
+
 int main(int argc, char **argv) {
   if (argc >= 2 && !strcmp(argv[1], "ntt")) return ntt_tool(0);
   if (argc >= 2 && !strcmp(argv[1], "intt")) return ntt_tool(1);
@@ -789,8 +1094,10 @@ int main(int argc, char **argv) {
   if (argc >= 2 && !strcmp(argv[1], "accuracy")) {
     return accuracy(argc >= 3 ? argv[2] : "accuracy_case.txt");
   }
+  if (argc >= 2 && !strcmp(argv[1], "limits")) return limits();
   if (argc >= 2 && strcmp(argv[1], "check")) {
-    fprintf(stderr, "usage: %s [check | accuracy FILE | primes [COUNT] | ntt | intt]\n", argv[0]);
+    fprintf(stderr, "usage: %s [check | accuracy FILE | primes [COUNT] | ntt | intt | limits]\n",
+            argv[0]);
     return 2;
   }
   check_primes();
