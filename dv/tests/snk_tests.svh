@@ -53,6 +53,7 @@
       "accuracy": test_accuracy();
       "backpressure": test_backpressure();
       "all_limbs": test_all_limbs();
+      "max_limbs": test_max_limbs();
       "capacity": test_capacity();
       "random": test_random();
       "layer_errors": test_layer_errors();
