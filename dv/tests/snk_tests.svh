@@ -31,6 +31,9 @@
 `include "test_keydir.svh"
 `include "test_irq.svh"
 `include "test_shapes.svh"
+`include "test_layer_edges.svh"
+`include "test_meet.svh"
+`include "test_conv_calls.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -75,6 +78,12 @@
       "irq_mask": test_irq_mask();
       "kernel7": test_kernel7();
       "gap4": test_gap4();
+      "kernel5": test_kernel5();
+      "gap_max": test_gap_max();
+      "abort_complete": test_abort_complete();
+      "stop_pairs": test_stop_pairs();
+      "irq_meet": test_irq_meet();
+      "abort_calls": test_abort_calls();
       default: fail("tb", $sformatf("no test named %s", name));
     endcase
   endtask
