@@ -151,6 +151,21 @@
     fire_armed = 1;
   endfunction
 
+  // A run that never reaches the anchor event would otherwise wait here for ever
+  task automatic wait_fire(input string where, input longint unsigned limit);
+    longint unsigned waited = 0;
+    while (!fire_done) begin
+      cycles(1);
+      waited++;
+      if (waited > limit) begin
+        fail(where, $sformatf("the aimed write was not fired within %0d cycles (anchor event %0d)", limit,
+                              fire_anchor));
+        fire_armed = 0;
+        return;
+      end
+    end
+  endtask
+
   // Cycle of the fired write's acceptance on the reference timeline
   function automatic longint aimed_accept(input port_event_t reference[$]);
     longint shift = (fire_anchor < 0) ? 0 : longint'(fire_anchor_cycle) - longint'(reference[fire_anchor].cycle);
@@ -166,7 +181,7 @@
     watch_start();
     fire_latency = 0;
     aim_write(none, 6, "IRQ_ENABLE", enable);
-    while (!fire_done) cycles(1);
+    wait_fire("calibrate_fire", 1_000);
     fire_latency = fire_accept - fire_cycle;
     watch_stop();
     note("tb", $sformatf("a fired register write is accepted %0d cycles after it starts", fire_latency));
@@ -189,6 +204,7 @@
   task automatic restart_ring(input job_t jobs[$], input int unsigned irq_enable);
     set_enable(0);
     wait_status("STATUS.BUSY", 0, 20_000);
+    host.expect_reg("STATUS", host.field_value("STATUS.HALTED", 1), 0);
     ring_setup(4);
     foreach (jobs[i]) begin
       poison_outputs(jobs[i]);
@@ -198,6 +214,16 @@
     host.write_reg("IRQ_STATUS", '1);
     set_enable(1);
     cycles(64);
+  endtask
+
+  // The clear fetches every entry left between RING_HEAD and RING_TAIL again, and one whose fetch
+  // fails would halt the engine once more, so drop them first
+  task automatic drop_ring_and_clear();
+    int unsigned head;
+    host.read_reg("RING_HEAD", head);
+    host.write_reg("RING_TAIL", head);
+    ring_tail = head;
+    clear_error();
   endtask
 
   task automatic short_rotsum(input int unsigned seed, input int unsigned tag, input longint unsigned base,
@@ -420,7 +446,7 @@
     reference = port_events;
     expect_halted(constant("ERR_AXI_RD"));
     service_irq(host.field_value("IRQ.ERROR", 1));
-    clear_error();
+    drop_ring_and_clear();
     error_index = find_event(reference, PortReadError, RingBase, 64, 0);
     if (error_index < 0) begin
       fail("test_stop_pairs", "the ring fetch's error beat is not in the reference run");
@@ -431,7 +457,7 @@
       watch_start();
       aim_write(reference, longint'(reference[error_index].cycle) + offset, "CTRL", abort_value);
       doorbell();
-      while (!fire_done) cycles(1);
+      wait_fire("test_stop_pairs", 20_000);
       wait_status("STATUS.HALTED", 1, 20_000);
       wait_memory_idle(20_000);
       watch_stop();
@@ -447,7 +473,7 @@
       if (snk_tb_mem_byte(RecordBase + constant("REC_VALID")) != 0)
         fail("test_stop_pairs", "a record was written although no job was fetched");
       service_irq(host.field_value("IRQ.ERROR", 1));
-      clear_error();
+      drop_ring_and_clear();
     end
     check_sweep("test_stop_pairs fetch error", codes, offsets, constant("ERR_ABORT"), constant("ERR_AXI_RD"));
     mem.clear_error_ranges();
@@ -535,7 +561,7 @@
       if ((status & host.field_value("IRQ.ERROR", 1)) == 0)
         fail("test_stop_pairs", $sformatf("IRQ_STATUS %h without ERROR", status));
       host.write_reg("IRQ_STATUS", '1);
-      clear_error();
+      drop_ring_and_clear();
     end
     begin
       bit earlier = 0;
@@ -589,7 +615,7 @@
       if (irq !== 1'b1) fail("test_irq_meet", $sformatf("%s pending and enabled but irq low", names[which]));
       watch_start();
       aim_write(none, 4, "IRQ_STATUS", bit_value);
-      while (!fire_done) cycles(1);
+      wait_fire("test_irq_meet", 1_000);
       cycles(8);
       watch_stop();
       fall = find_event(port_events, PortIrqFall, 0, 1, 0);
@@ -634,7 +660,7 @@
         doorbell();
 
         // No register read until the clear is in, or it would wait for the port
-        while (!fire_done) cycles(1);
+        wait_fire("test_irq_meet", 20_000);
         wait_status("STATUS.HALTED", 1, 20_000);
         wait_memory_idle(20_000);
         cycles(8);
