@@ -62,9 +62,11 @@
     return CallOther;
   endfunction
 
-  // A 1x1 layer, 4x4x4 to 4x4x4, runs nine calls: the kernel, two channel sums, the placement
-  // and five replications. Its directory has 1 + 4 + 4 + 10 entries.
-  localparam int unsigned CallLayerEntries = 19;
+  // A 1x1 layer, 16x32x2 to 16x32x2 with two copies of the input, runs four calls: the kernel,
+  // one channel sum, the placement (two rotations) and one replication. Its directory has
+  // 1 + 2 + 2 + 2 entries. A 3x3 kernel took 292,000 cycles on its own, most of the row's budget.
+  localparam int unsigned CallLayerEntries = 7;
+  localparam int unsigned CallLayerCalls = 4;
 
   task automatic test_abort_calls();
     job_t jobs[$];
@@ -74,9 +76,9 @@
     span_t tables[$];
     call_event_t kind;
     int targets[$];
-    int picked[call_event_t][$];
-    int first_store;
+    int gap_of[$];
     int last_store;
+    int calls;
     int handle;
     int header_response;
     int header_offer;
@@ -85,6 +87,7 @@
     int unsigned both = host.field_value("IRQ.DONE", 1) | host.field_value("IRQ.ERROR", 1);
     int unsigned abort_value = constant_field("CTRL.ENABLE") | constant_field("CTRL.ABORT");
     longint unsigned ct_out;
+    bit stored;
     bit loaded;
 
     names[CallKeydir] = "directory read";
@@ -93,11 +96,12 @@
     names[CallMaskHeader] = "mask header read";
     names[CallTable] = "conversion table read";
     names[CallStore] = "store";
-    watchdog.set_budget(8_000_000, "abort_calls");
+    names[CallOther] = "other event";
+    watchdog.set_budget(4_000_000, "abort_calls");
     mem.set_latency(30, 20);
     calibrate_fire();
     handle = new_case(seed_value * 73);
-    setup_conv(handle, 12, 2, 1, 1, 4, 4, 4, 4, 1, 1, 1, 0);
+    setup_conv(handle, 12, 2, 1, 1, 16, 32, 2, 2, 1, 1, 1, 0);
     case_set(handle, "tag", 32'hca11_0000);
     if (!load_case(handle, CaseBase, job)) return;
     jobs.push_back(job);
@@ -110,42 +114,40 @@
     restart_ring(jobs, both);
     watch_start();
     doorbell();
-    finish_job(jobs[0], 3_000_000, record);
+    finish_job(jobs[0], 2_000_000, record);
+    if (record.status != constant("ERR_NONE")) return;
     finish_job(jobs[1], 400_000, record);
     wait_memory_idle(20_000);
     watch_stop();
     reference = port_events;
     service_irq(host.field_value("IRQ.DONE", 1));
-    if (record.status != constant("ERR_NONE")) return;
 
-    // Events of the later calls: every read of the setup kinds after the first store, and the
-    // last store before each run of them. Each kind keeps its first, middle and last event.
+    // Each later call starts with a directory read after the previous call's stores. Its gap runs
+    // from the last of those stores to that read, and each gap gets an abort at both ends.
     table_spans(jobs[0].context_addr, tables);
-    first_store = -1;
     last_store = -1;
+    stored = 0;
+    calls = 1;
     foreach (reference[i]) begin
       kind = classify(jobs[0], reference[i], CallLayerEntries, tables);
       if (kind == CallStore) begin
-        if (first_store < 0) first_store = i;
         last_store = i;
-      end else if (kind != CallOther && first_store >= 0) begin
-        if (last_store >= 0 && (picked[CallStore].size() == 0 || picked[CallStore][$] != last_store))
-          picked[CallStore].push_back(last_store);
-        picked[kind].push_back(i);
+        stored = 1;
+      end else if (kind == CallKeydir && stored) begin
+        note("test_abort_calls", $sformatf("call %0d: last store at %0d, directory read at %0d", calls,
+                                           reference[last_store].cycle, reference[i].cycle));
+        targets.push_back(last_store);
+        targets.push_back(i);
+        gap_of.push_back(calls);
+        gap_of.push_back(calls);
+        calls++;
+        stored = 0;
       end
     end
-    foreach (names[k]) begin
-      if (!picked.exists(k) || picked[k].size() == 0) begin
-        note("test_abort_calls", $sformatf("no %s between calls in this layer", names[k]));
-        continue;
-      end
-      note("test_abort_calls", $sformatf("%0d of each %s between calls", picked[k].size(), names[k]));
-      targets.push_back(picked[k][0]);
-      if (picked[k].size() > 2) targets.push_back(picked[k][picked[k].size() / 2]);
-      if (picked[k].size() > 1) targets.push_back(picked[k][$]);
-    end
-    if (!picked.exists(CallKeydir) || !picked.exists(CallStore))
-      fail("test_abort_calls", "no directory read or store between calls, so the calls were not told apart");
+    note("test_abort_calls", $sformatf("%0d calls told apart by their directory reads, %0d expected", calls,
+                                       CallLayerCalls));
+    if (calls == 1)
+      fail("test_abort_calls", "no directory read after a store, so the calls were not told apart");
 
     // Abort fired in the cycle of each event. The layer has not completed, so it ends with
     // ABORT, writes no header and has nothing in flight at its record.
@@ -154,11 +156,14 @@
       watch_start();
       aim_write(reference, longint'(reference[targets[t]].cycle) + fire_latency, "CTRL", abort_value);
       doorbell();
-      expect_record(jobs[0].tag, constant("ERR_ABORT"), 3_000_000, record);
+      expect_record(jobs[0].tag, constant("ERR_ABORT"), 2_000_000, record);
       expect_quiet("test_abort_calls");
-      note("test_abort_calls", $sformatf("abort at the %s to %h, event %0d of %0d: %s",
+      if (!fire_done) fail("test_abort_calls", "the layer has its record before the abort was written");
+      note("test_abort_calls", $sformatf("abort before call %0d at the %s to %h, %0d cycles from event %0d of %0d: %s",
+                                         gap_of[t],
                                          names[classify(jobs[0], reference[targets[t]], CallLayerEntries, tables)],
-                                         reference[targets[t]].addr, targets[t], reference.size(),
+                                         reference[targets[t]].addr, aimed_accept(reference) -
+                                         longint'(reference[targets[t]].cycle), targets[t], reference.size(),
                                          record_text(record)));
       if (record.cycles == 0) fail("test_abort_calls", "aborted layer's record counts no cycles");
       if (!headers_untouched(jobs[0])) fail("test_abort_calls", "aborted layer wrote its header");
@@ -179,7 +184,7 @@
     restart_ring(jobs, both);
     watch_start();
     doorbell();
-    expect_record(jobs[0].tag, constant("ERR_AXI_WR"), 3_000_000, record);
+    expect_record(jobs[0].tag, constant("ERR_AXI_WR"), 2_000_000, record);
     expect_quiet("test_abort_calls");
     if (record.cycles == 0) fail("test_abort_calls", "layer with a failed header write counts no cycles");
     expect_record(jobs[1].tag, constant("ERR_CANCELLED"), 20_000, record);
