@@ -203,10 +203,14 @@ IRQ_ENABLE and IRQ_STATUS bits:
 ====== ======= ================================================================
 Bit    Field   Set when
 ====== ======= ================================================================
-0      DONE    The completion record of a job whose descriptor has the IRQ flag
-               has been written (write response received), whatever its code
+0      DONE    The write response of the completion record of a job whose
+               descriptor has the IRQ flag arrives, whatever the job's code and
+               whether the response is OKAY or an error
 1      ERROR   An error has been posted (HALTED rises)
 ====== ======= ================================================================
+
+A record write that fails therefore sets DONE, if the job has the IRQ flag,
+as well as the ERROR of the AXI_WR that it posts.
 
 ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero. It is driven from
 a register, so it follows a change of either register one cycle later.
@@ -405,9 +409,15 @@ and fails the job without starting it as follows. DESC is checked first.
 The sequencer checks the context header when it loads it and fails the job
 with DESC if log N is below 12 or above MAX_LOG_N, L + 1 is above MAX_LIMBS,
 k is 0 or above 32, L + 1 + k is above 64, dnum is 0 or above 4, or alpha is
-not ⌈(L+1)/dnum⌉. It fails the job with DESC as well if the layer does not fit
-the slot count N/2 of the context. LEVEL and CAPACITY (see Capacity) also
-come from the sequencer. In each of these cases no output is written.
+not ⌈(L+1)/dnum⌉. It then reads the header of the input ciphertext and fails
+the job with DESC if its log_n differs from log N of the context or its level
+is above L. Otherwise it fails the job with LEVEL if the job is a ROTSUM with
+RESCALE and the input is at level 0, or a CONV and the input is below level 2.
+Both checks are made when the input header is read, before the key directory
+is read, so such a job never reads a directory entry or a key header and
+cannot end with KEYDIR. A CONV job then fails with DESC if the layer does not
+fit the slot count N/2 of the context. CAPACITY (see Capacity) also comes
+from the sequencer. In each of these cases no output is written.
 
 Key directory
 ~~~~~~~~~~~~~
@@ -485,11 +495,40 @@ The Q limbs 0 to q_limbs - 1 follow the header, then the special limbs. Limb
 ``j`` lies at ``base + 64 + j*LB``. Weight plaintexts that are applied before
 ModDown carry the special limbs.
 
-The engine reads the header of the first weight plaintext and of the first
-mask of a call for their scale alone. It checks no plaintext header field and
-reads no other plaintext header, so software must write every weight and mask
-at the job's ring degree with the limbs that the arithmetic specification
-gives (section "Weights and masks").
+Each call that has weights reads the header of its first weight plaintext.
+For a ROTSUM that is ``W[0][0]``. For the kernel call of a CONV job it is the
+first weight of the layer, and for the placement call of group g it is the
+first mask of the group, ``M_(g*m)`` (see the arithmetic specification,
+section "Weights and masks"). The unit-weight calls read no plaintext. The
+job ends with DESC when that header is read if any of these differs from
+what the call needs:
+
+======= ===================================================================
+Field   Required value
+======= ===================================================================
+log_n   log N of the context
+q_limbs n = ℓ + 1, where ℓ is the level of the call (see Capacity)
+p_limbs k when the weights are applied before ModDown (O ≤ R), 0 when they
+        are applied after it (O > R)
+======= ===================================================================
+
+The scale is taken from the same header, and the rest of it is ignored. The
+check is part of the call's setup. It comes after the key directory entries
+and the key headers of the call and before the capacity tries (see Capacity).
+The engine reads no other plaintext header, so software must write every
+other weight and mask at the job's ring degree with the limbs that the
+arithmetic specification gives.
+
+In a CONV job a bad weight header is found in the setup of the kernel call,
+the first call of the job, so nothing has been written. A bad mask header of
+group g is found in the setup of that group's placement call. By then the
+kernel call, the channel sums (or the rescale) of groups 0 to g, and the
+placements and adds of groups 0 to g - 1 have run, and they have written
+only to the workspace. The output ciphertext is written by the last call of
+the layer alone, so neither case writes any of its limbs, and the job writes
+no output header. For example, a standard layer with G = 2 and a bad header
+at mask ``M_m`` (the first mask of group 1) stops after the kernel call,
+the channel sums of both groups and the placement of group 0.
 
 Rotation key
 ~~~~~~~~~~~~
@@ -597,8 +636,8 @@ Before a call emits any work, it places the call's buffers in the
 scratchpad in whole limb slots. If they do not fit, it tries again with some
 of them kept in the workspace, and the job ends with CAPACITY when the last
 try does not fit or the workspace is too small. The outcome depends only on
-the descriptor, the context header and the build parameters, as below,
-where ⌈x⌉ rounds up.
+the descriptor, the context header, the input header, the key directory and
+the build parameters, as below, where ⌈x⌉ rounds up and ⌊x⌋ rounds down.
 
 Slots
 ~~~~~
@@ -628,8 +667,9 @@ and alpha. From these:
 * A is true when ``O > R`` (the weights are applied after ModDown), and
   ``I = min(O, R)``;
 * U is true for a unit-weight call, and Z for a call that rescales;
-* the call is keyed when at least one of its rotations has a Galois element
-  other than 1, that is, a rotation that is not a multiple of N/2;
+* the call is keyed when at least one of its directory entries has a Galois
+  element other than 1, so a conjugation (2N - 1) makes a call keyed, and a
+  call whose entries are all 1 is not;
 * the key ring needs ``F = 2*D`` entries, plus O when neither A nor U holds;
 * T is 1 when each of the dnum + 2 word counts of the conversion directory
   at level ℓ is at most N/8, and 6 otherwise. For a context laid out as in
@@ -670,12 +710,14 @@ special accumulators, transform outputs and rescale staging, rounds up to a
 bank again and adds the NTT scratch.
 
 A spilled placement adds up temporaries and outputs, and calls the result
-minus one the last source slot. It adds c0, c1, tables, key ring, weight
+minus one the last source slot e. It adds c0, c1, tables, key ring, weight
 products, Q-limb accumulators, store staging, ModDown results, c1 in
-coefficient form and special accumulators. If that sum lies in the same bank
-as the last source slot (the same quotient when divided by b), it rounds up
-to a bank. It then adds the NTT scratch, rounds up to a bank, and adds
-digits, transform outputs and rescale staging.
+coefficient form and special accumulators, which gives the running total s.
+If ``⌊s/b⌋ = ⌊e/b⌋``, s is rounded up to ``b*⌈s/b⌉``, and otherwise it is
+kept. It then adds the NTT scratch, rounds up to a bank, and adds digits,
+transform outputs and rescale staging. For example, with b = 8, e = 129 and
+s = 134 both lie in bank 16, so s becomes 136 and the NTT scratch takes slot
+136.
 
 A placement fits when its total is at most S.
 
@@ -696,7 +738,9 @@ Order of the tries
 
 These checks come after every other check of the call's setup (the context,
 the input header, the key directory, the key headers and the weight header),
-so a DESC, LEVEL, KEYDIR or AXI_RD found there ends the call first.
+so a DESC, LEVEL, KEYDIR or AXI_RD found there ends the call first. A ROTSUM
+with RESCALE whose input is at level 0 therefore ends with LEVEL, never with
+CAPACITY.
 
 Rotation sum jobs
 ~~~~~~~~~~~~~~~~~
@@ -774,10 +818,11 @@ record and, for every code but 0, in STATUS.ERROR once posted.
 Code  Name       Cause                                            Outcome
 ===== ========== ================================================ ====================================================
 0     NONE       success                                          output written
-1     DESC       descriptor or context field out of range         job not started (no output written)
+1     DESC       descriptor, context or header field out of range job not started (no output written), or
+                                                                  stopped at a plaintext header
 2     ALIGN      address or size not a multiple of 64             job not started
 3     CAPACITY   the plan cannot fit, even with the workspace     job not started, or stopped before a call
-4     LEVEL      the layer needs more levels than the input has   job not started, or stopped at the rescale
+4     LEVEL      the layer needs more levels than the input has   job not started
 5     KEYDIR     a key directory or key header mismatch           job stopped
 6     AXI_RD     SLVERR or DECERR on a read                       job stopped after draining
 7     AXI_WR     SLVERR or DECERR on a write                      job stopped after draining
