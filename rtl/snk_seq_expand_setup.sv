@@ -670,7 +670,8 @@ module snk_seq_expand_setup
       next_error = ERR_KEYDIR;
     end else if (state == SuKeyRsp && rsp_fire && rd.rsp_data[KeyGalois+:32] != 32'(key_galois)) begin
       next_error = ERR_KEYDIR;
-    end else if (state == SuWeightRsp && rsp_fire && (rd.rsp_data[PtQLimbs+:8] != 8'(cfg.num_q) ||
+    end else if (state == SuWeightRsp && rsp_fire && (rd.rsp_data[PtLogN+:8] != 8'(cfg.log_n) ||
+                                                      rd.rsp_data[PtQLimbs+:8] != 8'(cfg.num_q) ||
                                                       rd.rsp_data[PtPLimbs+:8] != (cfg.after ? 8'd0 : 8'(cfg.num_special)))) begin
       next_error = ERR_DESC;
     end
