@@ -391,8 +391,8 @@ typedef struct {
 // Image faults the model does not make; each names the status it must end with
 enum { PATCH_NONE, PATCH_EVEN_KEYDIR, PATCH_NO_ROTATIONS, PATCH_TOO_MANY_OUTPUTS, PATCH_CTX_ALPHA,
        PATCH_CT_LOG_N, PATCH_WEIGHT_SPECIAL, PATCH_SMALL_WORKSPACE, PATCH_KEY_HEADER,
-       PATCH_WS_SIZE };
-static const int patch_status[] = {0, 5, 1, 1, 1, 1, 1, 3, 5, 0};
+       PATCH_WS_SIZE, PATCH_WEIGHT_LOG_N, PATCH_GROUP_MASK_LIMBS };
+static const int patch_status[] = {0, 5, 1, 1, 1, 1, 1, 3, 5, 0, 1, 1};
 
 static const case_t cases[] = {
     // Two outputs; rotation by 1, by 0, by slots-1 and conjugation; short final digit; rescale
@@ -476,7 +476,15 @@ static const case_t cases[] = {
     {14, 8, 1, 3, 8, 3, 3, 1, 0, -1, {1, 0, 7}, {0, 0, 1}, 0},
     // Only rotations by 0: no key switch, so no spilling, and 137 slots end it with CAPACITY
     {14, 8, 1, 2, 8, 3, 3, 1, 0, -1, {0, 0, 0}, {0, 0, 0}, 1},
+    // Plaintext headers: a weight at another ring degree in a rotation sum and in a layer's
+    // kernel call, and a wrong Q limb count in the first mask of the second group
+    {12, 2, 2, 2, 2, 2, 1, 0, 0, -1, {1, 2}, {0, 0}, 0, PATCH_WEIGHT_LOG_N},
+    {12, 3, 2, 2, 3, 0, 0, 0, 0, -1, {0}, {0}, 0, PATCH_WEIGHT_LOG_N, 4, 4, 16, 16, 1, 3, 1, 0},
+    {12, 3, 2, 2, 3, 0, 0, 0, 0, -1, {0}, {0}, 0, PATCH_GROUP_MASK_LIMBS, 4, 4, 16, 16, 1, 3, 1, 0},
 };
+
+// Random draws keep the numbers they had with 43 fixed cases, so a new fixed case leaves them
+enum { RANDOM_BASE = 43 };
 
 int exp_num_cases(void) { return (int)(sizeof cases / sizeof cases[0]); }
 
@@ -537,6 +545,17 @@ static void apply_patch(const case_t *c) {
     case PATCH_WEIGHT_SPECIAL:
       mem[(u64)snk_model_addr(model, "weight") - IMAGE_BASE + 2] += 1;
       break;
+    case PATCH_WEIGHT_LOG_N:
+      mem[(u64)snk_model_addr(model, "weight") - IMAGE_BASE] += 1;
+      break;
+    case PATCH_GROUP_MASK_LIMBS: {
+      // Mask m opens group 1; masks have l + k limbs of the layer's input level l
+      u64 copies = ((u64)1 << (c->log_n - 1)) / ((u64)c->channels_in * c->height * c->width);
+      u64 per_group = copies < (u64)c->channels_out ? copies : (u64)c->channels_out;
+      u64 mask_bytes = 64 + (u64)(c->level + c->special) * ((u64)9 << (c->log_n - 1));
+      mem[(u64)snk_model_addr(model, "mask") - IMAGE_BASE + per_group * mask_bytes + 1] += 1;
+      break;
+    }
     case PATCH_KEY_HEADER: {
       const uint8_t *entry = mem + ((u64)snk_model_addr(model, "keydir") - IMAGE_BASE) + 16 + 8;
       u64 key = 0;
@@ -557,6 +576,7 @@ static void apply_patch(const case_t *c) {
 }
 static int case_log_n;
 static int case_conv;
+static int case_patch;
 
 // Workspace size as the descriptor gives it
 static u64 ws_bytes(void) {
@@ -570,7 +590,7 @@ void exp_setup(int case_id, int seed, svBitVecVal *desc) {
   if (case_id == exp_accuracy_case()) {
     c = &accuracy_case;
   } else if (case_id >= exp_num_cases()) {
-    u64 state = (u64)seed * 1000003u + (u64)case_id;
+    u64 state = (u64)seed * 1000003u + (u64)(case_id - exp_num_cases() + RANDOM_BASE);
     drawn = random_case(&state);
     c = &drawn;
   } else {
@@ -579,6 +599,7 @@ void exp_setup(int case_id, int seed, svBitVecVal *desc) {
   if (model >= 0) snk_model_free(model);
   model = snk_model_new(seed * 16 + case_id);
   case_conv = c->height != 0;
+  case_patch = c->patch;
   snk_model_set(model, "op", case_conv ? 1 : 2);
   if (case_conv) {
     snk_model_set(model, "height", c->height);
@@ -662,6 +683,21 @@ int exp_check(int err, int level, long long log_scale, int injected_err) {
   // A layer checks the directory slice of each call as it comes to it, so the
   // calls before a bad entry have run
   if (expect_status == 5 && case_conv) return failures != before;
+
+  // A bad mask of a later group stops the layer after the calls before it,
+  // which write to the workspace alone
+  if (case_patch == PATCH_GROUP_MASK_LIMBS) {
+    if (!uops_seen) FAIL("no micro-ops before the second group's placement");
+    u64 ws_lo = (u64)snk_model_addr(model, "ws") - IMAGE_BASE;
+    u64 ws_hi = ws_lo + ws_bytes();
+    for (u64 i = 0; i < mem_size; i++) {
+      if ((i < ws_lo || i >= ws_hi) && mem[i] != pristine[i]) {
+        FAIL("write outside the workspace at image offset %llu", (unsigned long long)i);
+        break;
+      }
+    }
+    return failures != before;
+  }
   if (expect_status) {
     if (uops_seen) FAIL("%d micro-ops for a job that should not start", uops_seen);
     if (memcmp(mem, pristine, mem_size)) FAIL("a failed job wrote to memory");

@@ -98,6 +98,11 @@ module tb_expand #(
   int          error_beat;
   int          abort_cycle;
   bit          abort_in_plan;
+  int          abort_after_error;
+  longint      abort_read_cycle = -1;
+  longint      cycle = 0;
+  longint      case_start;
+  longint      error_cycle;
   int          beat_count;
   int          beat_base;
   int          job_cycles;
@@ -125,7 +130,11 @@ module tb_expand #(
       rd.rsp_error <= 1'b0;
       rd.rsp_data <= '0;
       beat_count <= 0;
+      error_cycle <= -1;
     end else begin
+      if (rd.rsp_valid && rd.rsp_ready && rd.rsp_error) begin
+        error_cycle <= cycle;
+      end
       rd.req_ready <= !rsp_busy && ($urandom_range(99) < 60);
       if (rd.req_valid && rd.req_ready) begin
         rsp_busy <= 1'b1;
@@ -228,11 +237,24 @@ module tb_expand #(
 
   assign seq.idle = (in_flight == 0);
 
-  // Abort after a number of micro-ops
+  // Abort after a number of micro-ops, in a given cycle, or a number of cycles after a read error
+  logic abort_on_error;
+
+  assign abort_on_error = (abort_after_error > 0) && (error_cycle >= case_start) &&
+      (cycle == error_cycle + abort_after_error);
+
   always_comb begin
     job.abort = ((abort_after > 0) && (uop_count == abort_after) && job.running) ||
                 ((abort_cycle > 0) && (job_cycles == abort_cycle)) ||
-        (abort_in_plan && dut.plan_start);
+        (abort_in_plan && dut.plan_start) || abort_on_error;
+  end
+
+  // The race is made only while the setup read that failed still has beats to come
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (abort_on_error && rsp_busy && job.running) begin
+      abort_read_cycle <= cycle;
+    end
   end
 
   // One job: descriptor in, completion out, results checked
@@ -244,6 +266,7 @@ module tb_expand #(
     uop_base   = uop_total;
     beat_base  = beat_count;
     job_cycles = 0;
+    case_start = cycle;
     @(posedge clk);
     job.valid <= 1'b1;
     job.desc <= desc;
@@ -283,6 +306,10 @@ module tb_expand #(
     if (injected != 0 && (error_beat > 0 || abort_cycle > 0 || abort_in_plan) && uop_count != 0)
     begin
       $error("case %0d: %0d micro-ops after a setup failure", case_id, uop_count);
+      errors++;
+    end
+    if (abort_after_error > 0 && abort_read_cycle < case_start) begin
+      $error("case %0d: the abort missed the setup read", case_id);
       errors++;
     end
     errors += exp_check(
@@ -364,6 +391,17 @@ module tb_expand #(
     run_case(0, int'(ERR_ABORT));
     abort_in_plan = 1'b0;
     run_case(1, 0);
+
+    // A read error on the first prime beat, then an abort while the prime table
+    // is still arriving: the job has failed, so it keeps its own code
+    error_beat = 3;
+    abort_after_error = 1;
+    run_case(0, int'(ERR_AXI_RD));
+    abort_after_error = 3;
+    run_case(2, int'(ERR_AXI_RD));
+    error_beat = 0;
+    abort_after_error = 0;
+    run_case(0, 0);
   endtask
 
   initial begin
@@ -378,6 +416,8 @@ module tb_expand #(
     error_beat = 0;
     abort_cycle = 0;
     abort_in_plan = 1'b0;
+    abort_after_error = 0;
+    case_start = 0;
     job_cycles = 0;
     uop_base = 0;
     beat_base = 0;
