@@ -496,10 +496,10 @@ The Q limbs 0 to q_limbs - 1 follow the header, then the special limbs. Limb
 ModDown carry the special limbs.
 
 Each call that has weights reads the header of its first weight plaintext.
-For a ROTSUM that is ``W[0][0]``. For the kernel call of a CONV job it is the
-first weight of the layer, and for the placement call of group g it is the
-first mask of the group, ``M_(g*m)`` (see the arithmetic specification,
-section "Weights and masks"). The unit-weight calls read no plaintext. The
+For a ROTSUM that is ``W[0][0]``. For the kernel call of a CONV job it is
+``U_(0,0)``, the first weight of the layer, and for the placement call of
+group g it is the first mask of the group, ``M_(g*m)`` (see the arithmetic
+specification, section "Weights and masks"). The unit-weight calls read no plaintext. The
 job ends with DESC when that header is read if any of these differs from
 what the call needs:
 
@@ -520,7 +520,8 @@ other weight and mask at the job's ring degree with the limbs that the
 arithmetic specification gives.
 
 In a CONV job a bad weight header is found in the setup of the kernel call,
-the first call of the job, so nothing has been written. A bad mask header of
+the first call of the job, before any work is issued, so nothing has been
+written. A bad mask header of
 group g is found in the setup of that group's placement call. By then the
 kernel call, the channel sums (or the rescale) of groups 0 to g, and the
 placements and adds of groups 0 to g - 1 have run, and they have written
