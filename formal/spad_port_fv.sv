@@ -165,6 +165,8 @@ module spad_port_fv
       assume (watch_port == watch_port_q);
       assume (later_port == later_port_q);
     end
+    assume (32'(watch_port) < PORTS);
+    assume (32'(later_port) < PORTS);
     assume (later_port != watch_port);
     for (int p = 0; p < PORTS; p++) begin
       assume (!req_valid[p] || req_target[p][0] != req_target[p][1]);

@@ -1,7 +1,8 @@
 // Scratchpad arbiter. Every cycle it grants a set of requesters whose
 // half-bank targets are disjoint and whose banks are awake. Requesters are
 // taken greedily in an order that rotates by one each cycle, so each one is
-// first in line every PORTS cycles and none can starve.
+// first in line every PORTS cycles and none can starve. The rotation counts
+// modulo PORTS, which need not be a power of two.
 module snk_spad_arb
   import snk_pkg::*;
 #(
@@ -9,7 +10,8 @@ module snk_spad_arb
     parameter int unsigned BANKS = DefaultBanks,
     localparam int unsigned BankBits = clog2_min1(BANKS),
     localparam int unsigned TargetW = BankBits + 1,
-    localparam int unsigned PortBits = clog2_min1(PORTS)
+    localparam int unsigned PortBits = clog2_min1(PORTS),
+    localparam int unsigned OffsetW = PortBits + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -55,14 +57,18 @@ module snk_spad_arb
   always_comb begin
     grant = '0;
     for (int k = 0; k < PORTS; k++) begin
+      logic [ OffsetW-1:0] offset;
       logic [PortBits-1:0] index;
-      index = first + PortBits'(k);
+      offset = OffsetW'(first) + OffsetW'(k);
+      index = PortBits'((offset >= OffsetW'(PORTS)) ? offset - OffsetW'(PORTS) : offset);
       grant[index] = eligible[index] && !(|(conflict[index] & grant));
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      first <= '0;
+    end else if (first == PortBits'(PORTS - 1)) begin
       first <= '0;
     end else begin
       first <= first + 1'b1;
