@@ -7,11 +7,14 @@ package snk_pkg;
   localparam int unsigned DefaultBanks = 8;
   localparam int unsigned DefaultMaxLogN = 12;
   localparam int unsigned DefaultBankRows = 4096;
+  localparam int unsigned MaxSpadRows = DefaultBanks * DefaultBankRows;
 `else
   localparam int unsigned DefaultLanes = 64;
   localparam int unsigned DefaultBanks = 64;
   localparam int unsigned DefaultMaxLogN = 16;
   localparam int unsigned DefaultBankRows = 512;
+  // The full build's 2^21 words held at the narrowest lane count
+  localparam int unsigned MaxSpadRows = DefaultLanes * DefaultBanks * DefaultBankRows / 8;
 `endif
   localparam int unsigned DefaultMaxLimbs = 32;
 
@@ -24,8 +27,9 @@ package snk_pkg;
   localparam int unsigned PrimeIdxW = 6;
   localparam int unsigned GaloisW = 17;
 
-  // Scratchpad addressing, sized for the largest build
-  localparam int unsigned SpadRowW = 16;
+  // Scratchpad addressing. Row fields are sized for the largest scratchpad of
+  // the build, and each unit uses the low spad_row_bits() of them.
+  localparam int unsigned SpadRowW = $clog2(MaxSpadRows);
   localparam int unsigned LimbRowW = 14;
   localparam int unsigned RegionW = 6;
   localparam int unsigned NumRegions = 1 << RegionW;
@@ -235,6 +239,11 @@ package snk_pkg;
 
   function automatic int unsigned clog2_min1(input int unsigned value);
     return (value <= 1) ? 1 : $clog2(value);
+  endfunction
+
+  function automatic int unsigned spad_row_bits(input int unsigned banks,
+                                                input int unsigned bank_rows);
+    return clog2_min1(banks * bank_rows);
   endfunction
 
 endpackage

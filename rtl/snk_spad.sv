@@ -37,6 +37,13 @@ module snk_spad
   localparam logic [Ports-1:0] PortWrite = 8'hf0;
   localparam int unsigned ReturnStages = 3;
 
+  // The row fields must reach every row
+  if (spad_row_bits(BANKS, BANK_ROWS) > SpadRowW) begin : g_row_width_check
+    $error(
+        "snk_spad: %0d banks of %0d rows exceed the %0d-bit row fields", BANKS, BANK_ROWS, SpadRowW
+    );
+  end
+
   // Requests gathered from the interfaces
   logic [    Ports-1:0]               req_valid;
   logic [    Ports-1:0]               req_ready;
