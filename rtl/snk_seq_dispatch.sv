@@ -43,6 +43,7 @@ module snk_seq_dispatch
   localparam int unsigned RowSumW = ((SpadRowW > SpanW) ? SpadRowW : SpanW) + 1;
   localparam int unsigned BankIdxW = RowSumW - LogBankRows;
   localparam int unsigned PrimeRamW = $bits(prime_t);
+  localparam int unsigned RowBits = spad_row_bits(BANKS, BANK_ROWS);
 
   typedef struct packed {
     logic [TagW-1:0] tag;
@@ -116,6 +117,21 @@ module snk_seq_dispatch
       mask[b] = (BankIdxW'(b) >= first_bank) && (BankIdxW'(b) <= last_bank);
     end
     return mask;
+  endfunction
+
+  // Operand rows cut to the rows of this scratchpad. The row fields are sized
+  // for the largest scratchpad of the build, and we clear the bits above it as
+  // a micro-op enters, so the pending queues hold no row bits that no unit uses.
+  function automatic uop_t scratchpad_rows(input uop_t value);
+    uop_t result;
+    result = value;
+    for (int k = 0; k < NumSrc; k++) begin
+      result.src[k].row = SpadRowW'(value.src[k].row[RowBits-1:0]);
+    end
+    for (int j = 0; j < NumDst; j++) begin
+      result.dst[j].row = SpadRowW'(value.dst[j].row[RowBits-1:0]);
+    end
+    return result;
   endfunction
 
   // Entry stage
@@ -267,7 +283,7 @@ module snk_seq_dispatch
 
   always_ff @(posedge clk) begin
     if (seq.uop_valid && seq.uop_ready) begin
-      entry_uop <= seq.uop;
+      entry_uop <= scratchpad_rows(seq.uop);
       entry_tag <= next_tag;
     end
   end

@@ -2,6 +2,8 @@
 module snk_seq_chk
   import snk_pkg::*;
 #(
+    parameter int unsigned BANKS = DefaultBanks,
+    parameter int unsigned BANK_ROWS = DefaultBankRows,
     parameter int unsigned QUEUE_DEPTH = 8,
     parameter int unsigned INFLIGHT_DEPTH = 4
 ) (
@@ -163,6 +165,27 @@ module snk_seq_chk
   )) || flush)
   else $error("snk_seq_chk: micro-op changed or withdrawn while stalled");
 
+  // Every operand row lies in the scratchpad, so the dispatcher's cut to its
+  // row bits changes no row
+  logic operand_outside;
+
+  always_comb begin
+    operand_outside = 1'b0;
+    for (int k = 0; k < 4; k++) begin
+      if (uop.src[k].valid && 64'(uop.src[k].row) >= 64'(BANKS) * 64'(BANK_ROWS)) begin
+        operand_outside = 1'b1;
+      end
+    end
+    for (int j = 0; j < 2; j++) begin
+      if (uop.dst[j].valid && 64'(uop.dst[j].row) >= 64'(BANKS) * 64'(BANK_ROWS)) begin
+        operand_outside = 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) uop_valid |-> !operand_outside)
+  else $error("snk_seq_chk: micro-op names a row outside the scratchpad");
+
   // A micro-op that names no unit is held until the flush and raises an error
   assert property (@(posedge clk) disable iff (!rst_n)
       entry_valid && !entry_known_unit && !flushing |=> entry_valid || flushing)
@@ -288,6 +311,8 @@ module snk_seq_chk
 endmodule
 
 bind snk_seq_dispatch snk_seq_chk #(
+    .BANKS         (BANKS),
+    .BANK_ROWS     (BANK_ROWS),
     .QUEUE_DEPTH   (QUEUE_DEPTH),
     .INFLIGHT_DEPTH(INFLIGHT_DEPTH)
 ) u_seq_chk (
