@@ -149,9 +149,16 @@ Scratchpad
 ----------
 
 A global row address splits into a bank (high bits) and a row within the bank.
-The address is 16 bits wide (``SpadRowW``), so BANKS x BANK_ROWS can be at
-most 65,536 rows, and elaboration stops with an error above that. Below 32
-lanes the scratchpad therefore holds fewer than the full build's 2^21 words.
+The scratchpad decodes the low ``$clog2(BANKS*BANK_ROWS)`` bits of it. The row
+fields of micro-ops and scratchpad ports are ``SpadRowW`` bits wide, sized in
+the package for the largest scratchpad of the build: 18 bits in the full
+build, so that its 2^21 words fit at every lane count from 8 to 64, and 15
+bits in the reduced build. We keep one package width rather than
+parameterized interfaces because the micro-op is a package type shared by
+every unit, and the dispatcher clears the row bits above the scratchpad's own
+as a micro-op enters, so its pending queues store only the bits that are
+decoded. Elaboration stops with an error when BANKS x BANK_ROWS needs more
+than ``SpadRowW`` bits.
 A limb occupies N/LANES consecutive rows from a slot base placed by
 power-of-two arithmetic. At 64 lanes a 2^14 limb is half a bank and a 2^16
 limb spans two banks.
@@ -195,6 +202,13 @@ therefore returns five cycles after its grant, in request order per port.
      - Return multiplexer, response register loads
    * - 5
      - ``rsp_valid`` at the port
+
+The arbiter visits the eight port heads in order, granting each whose
+half-banks are awake and not yet taken that cycle. The first port of that
+order advances by one every cycle and wraps at the port count, so an
+eligible head is granted within eight cycles. The port proof also runs at
+three ports, because a counter that wraps at the next power of two would skip
+ports there.
 
 Every grant reaches its arrays exactly two cycles later, whatever its port,
 so the arrays see the accesses in grant order. Because a unit retires
