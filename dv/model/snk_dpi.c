@@ -29,6 +29,8 @@ typedef struct {
   int conj[MAX_ROT];
   int unit_weights;
   int bad_keydir;
+  int bad_header;
+  int bad_header_call;
   int after;
   int seed;
   int built;
@@ -65,6 +67,9 @@ typedef struct {
   int run_status;
   int capacity;
   int failed_entry;
+  int failed_call;
+  int header_call;
+  int header_end;
   int nout;
   snk_ct_t *expect;
   uint8_t **expect_bytes;
@@ -197,6 +202,8 @@ int snk_model_set(int h, const char *name, long long value) {
       {"rescale", NULL, &c->rescale},
       {"unit_weights", NULL, &c->unit_weights},
       {"bad_keydir", NULL, &c->bad_keydir},
+      {"bad_header", NULL, &c->bad_header},
+      {"bad_header_call", NULL, &c->bad_header_call},
       {"after", NULL, &c->after},
       {"lanes", NULL, &c->lanes},
       {"banks", NULL, &c->banks},
@@ -536,7 +543,11 @@ static void make_secret(snk_case_t *c) {
   }
 }
 
-/* Whether any directory entry in [first, first + count) is keyed */
+/*
+ * Whether any directory entry in [first, first + count) is keyed. The External interface
+ * specification, section "Call parameters", keys a call on an entry whose Galois element is
+ * not 1, so a conjugation (2N - 1) counts.
+ */
 static int keyed_entries(const snk_case_t *c, int first, int count) {
   for (int i = first; i < first + count && i < c->ndir; i++) {
     if (c->dir[i] != 1) return 1;
@@ -549,13 +560,16 @@ static int keyed_entries(const snk_case_t *c, int first, int count) {
  * part and the largest spill of any call), and the key-directory entry that ends the failing
  * call's entries (0 when the job fails before its first call, ndir when no call fails).
  */
-static int job_capacity(const snk_case_t *c, long long ws_size, long long *need, int *entry) {
+static int job_capacity(const snk_case_t *c, long long ws_size, long long *need, int *entry,
+                        int *failed_call) {
   snk_build_t build = {c->lanes, c->banks, c->bank_rows};
   snk_plan_t plan;
   snk_call_t call;
   int status = SNK_OK;
+  int calls = 0;
   *need = 0;
   *entry = c->ndir;
+  *failed_call = 1 << 30;
 
   if (c->op == 2) {
     call.level = c->level;
@@ -566,6 +580,7 @@ static int job_capacity(const snk_case_t *c, long long ws_size, long long *need,
     call.keyed = keyed_entries(c, 0, c->ndir);
     status = snk_capacity_call(&build, &c->ctx, &call, ws_size, &plan);
     *need = plan.workspace;
+    if (status != SNK_OK) *failed_call = 0;
     return status;
   }
 
@@ -576,6 +591,7 @@ static int job_capacity(const snk_case_t *c, long long ws_size, long long *need,
   *need = own;
   if (cv->groups > 64 || cv->per_group > 64 || own > ws_size) {
     *entry = 0;
+    *failed_call = -1;
     return SNK_ERR_CAPACITY;
   }
 
@@ -598,7 +614,9 @@ static int job_capacity(const snk_case_t *c, long long ws_size, long long *need,
     if (code_ && !status) {                                                        \
       status = code_;                                                              \
       *entry = next;                                                               \
+      *failed_call = calls;                                                        \
     }                                                                              \
+    calls++;                                                                       \
   } while (0)
   SNK_CALL(l, f2, cv->groups, 0, 0, keyed_entries(c, next, f2), f2);
   for (int g = 0; g < cv->groups; g++) {
@@ -613,6 +631,55 @@ static int job_capacity(const snk_case_t *c, long long ws_size, long long *need,
   return status;
 }
 
+/*
+ * The call whose first weight header a bad_header fault spoils: the rotation sum, a layer's
+ * kernel call (0), or the placement of group g (g + 1), whose first weight is mask g*m. Gives
+ * the call's place in the job's order and the end of its directory entries, or -1.
+ */
+static int find_header_call(const snk_case_t *c, int *entries_end) {
+  if (c->op == 2) {
+    *entries_end = c->ndir;
+    return c->bad_header_call == 0 ? 0 : -1;
+  }
+  const snk_conv_t *cv = &c->cv;
+  int f2 = cv->kernel * cv->kernel;
+  int nsum = cv->depthwise ? 0 : 2 * ilog2_exact(cv->gap) + ilog2_exact(cv->t_in);
+  int group = c->bad_header_call - 1;
+  if (group < 0) {
+    *entries_end = f2;
+    return 0;
+  }
+  if (group >= cv->groups) return -1;
+  int group_calls = (nsum ? nsum : 1) + 1;
+  *entries_end = f2 + (group + 1) * (2 * nsum + cv->per_group);
+  return 1 + group * group_calls + group_calls - 1;
+}
+
+/* Address of the plaintext header that a bad_header fault spoils */
+static uint64_t header_addr(const snk_case_t *c) {
+  if (c->op == 2 || c->bad_header_call == 0) return c->addr_weight;
+  int first = (c->bad_header_call - 1) * c->cv.per_group;
+  return c->addr_mask + (uint64_t)first * snk_pt_bytes(&c->ctx, c->masks[0].level, 1);
+}
+
+/*
+ * Code of a case with a bad directory entry (ndir for none) and its own header fault, in the
+ * order of the External interface specification, section "Order of the tries": the calls run
+ * in order, and within a call's setup the key directory and key headers come first, then the
+ * weight header, and the placements last. A CAPACITY before the first call has call -1.
+ */
+static int first_fault(const snk_case_t *c, int bad_entry) {
+  int keydir = bad_entry < c->ndir;
+  int header = c->bad_header ? c->header_call : -1;
+  int capacity = c->capacity != SNK_OK;
+  if (keydir && (!capacity || bad_entry < c->failed_entry) &&
+      (header < 0 || bad_entry < c->header_end))
+    return SNK_ERR_KEYDIR;
+  if (header >= 0 && (!capacity || header <= c->failed_call)) return SNK_ERR_DESC;
+  if (capacity) return SNK_ERR_CAPACITY;
+  return keydir ? SNK_ERR_KEYDIR : SNK_OK;
+}
+
 /* Room for every spilled pool, unless the test draws the size */
 static long long default_workspace(const snk_case_t *c, long long need) {
   int many = c->op == 1 ? c->cv.groups : c->outputs;
@@ -624,6 +691,20 @@ static long long default_workspace(const snk_case_t *c, long long need) {
 /* Context checks of the sequencer against the build */
 static int context_fits_build(const snk_case_t *c) {
   return c->log_n >= 12 && c->log_n <= c->max_log_n && c->top + 1 <= c->max_limbs;
+}
+
+/*
+ * Writes one wrong field into the spoiled weight header: log N plus one, one Q limb too many,
+ * or the special limbs of the other side of ModDown.
+ */
+static void spoil_header(snk_case_t *c) {
+  uint64_t addr = header_addr(c);
+  uint8_t *field = c->im.data + (addr - c->im.base) + (c->bad_header - 1);
+  if (c->bad_header == 3) {
+    *field = *field ? 0 : (uint8_t)c->ctx.special;
+  } else {
+    *field = (uint8_t)(*field + 1);
+  }
 }
 
 int snk_model_build(int h) {
@@ -682,13 +763,25 @@ int snk_model_build(int h) {
   /* Workspace: the default leaves room; a drawn size can be exactly the need or a beat short */
   long long need = 0;
   int failed_entry = c->ndir;
+  int failed_call = 1 << 30;
+  /* A ROTSUM that rescales at level 0 ends with LEVEL when its input header is read, ahead of
+   * its directory, key headers, weight header and CAPACITY (External interface specification,
+   * section "Capacity") */
   int level_ok = c->op == 1 ? c->level >= 2 : !(c->rescale && c->level == 0);
-  if (desc_ok && level_ok) job_capacity(c, 1ll << 62, &need, &failed_entry);
+  if (desc_ok && level_ok) job_capacity(c, 1ll << 62, &need, &failed_entry, &failed_call);
   if (c->ws_size == -1) c->ws_size = default_workspace(c, need);
   if (c->ws_size == -2) c->ws_size = need;
   if (c->ws_size == -3) c->ws_size = need >= 64 ? need - 64 : 0;
   int capacity = SNK_OK;
-  if (desc_ok && level_ok) capacity = job_capacity(c, c->ws_size, &need, &failed_entry);
+  if (desc_ok && level_ok)
+    capacity = job_capacity(c, c->ws_size, &need, &failed_entry, &failed_call);
+  if (c->bad_header) {
+    c->header_call = desc_ok ? find_header_call(c, &c->header_end) : 0;
+    if (c->bad_header < 1 || c->bad_header > 3 || c->header_call < 0) {
+      fprintf(stderr, "snk_model: bad_header must be 1 to 3 and name a call with weights\n");
+      return -1;
+    }
+  }
 
   /* Run the model */
   c->expect = (snk_ct_t *)calloc(c->nout, sizeof(snk_ct_t));
@@ -713,15 +806,12 @@ int snk_model_build(int h) {
   c->run_status = c->status;
   c->capacity = capacity;
   c->failed_entry = failed_entry;
+  c->failed_call = failed_call;
 
-  /* LEVEL, then KEYDIR and CAPACITY in the order of the calls that find them */
+  /* DESC and LEVEL first, then KEYDIR, weight headers and CAPACITY call by call */
   if (c->status == SNK_OK) {
     int bad_entry = c->bad_keydir >= 0 && c->bad_keydir < c->ndir ? c->bad_keydir : c->ndir;
-    if (capacity != SNK_OK && bad_entry >= failed_entry) {
-      c->status = SNK_ERR_CAPACITY;
-    } else if (bad_entry < c->ndir) {
-      c->status = SNK_ERR_KEYDIR;
-    }
+    c->status = first_fault(c, bad_entry);
   }
 
   c->out_bytes = snk_ct_bytes(ctx, output_level(c));
@@ -739,6 +829,7 @@ int snk_model_build(int h) {
   }
 
   layout(c);
+  if (c->bad_header && desc_ok) spoil_header(c);
   return 0;
 }
 
@@ -769,7 +860,8 @@ int snk_model_predict(int h) {
   if (status == SNK_OK) {
     long long need;
     int entry;
-    status = job_capacity(&t, t.ws_size < 0 ? 1ll << 62 : t.ws_size, &need, &entry);
+    int call;
+    status = job_capacity(&t, t.ws_size < 0 ? 1ll << 62 : t.ws_size, &need, &entry, &call);
   }
   free(t.dir);
   snk_ctx_free(&t.ctx);
@@ -830,8 +922,7 @@ int snk_model_expect_keydir(int h, int entry) {
   snk_case_t *c = get(h);
   if (!c || !c->built || entry < 0 || entry >= c->ndir) return -1;
   if (c->run_status != SNK_OK) return c->run_status;
-  if (c->capacity != SNK_OK && entry >= c->failed_entry) return SNK_ERR_CAPACITY;
-  return SNK_ERR_KEYDIR;
+  return first_fault(c, entry);
 }
 
 int snk_model_expect_level(int h) {

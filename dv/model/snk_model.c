@@ -882,6 +882,7 @@ static int spilled_placement(const snk_call_t *call, int bank, int n, int digits
   int last_source = total - 1;
   int accumulators = 2 * inner > special ? 2 * inner : special;
   total += n + n + tables + 2 * ring + weights + 2 * inner + 2 + moddown + alpha + accumulators;
+  /* Same bank as the last source slot: the running total and that slot share a quotient by b */
   if (total / bank == last_source / bank) total = round_to_bank(total, bank);
   total = round_to_bank(total + 1, bank);
   return total + 2 * digits + 2 + (call->rescale ? 1 : 0);
