@@ -64,6 +64,9 @@ void snk_model_free(int h);
  *           conj0..conj63 1 makes entry r a conjugation instead
  *           unit_weights  1 encodes every W[o][r] as the constant 1
  *   Faults: bad_keydir    entry index whose Galois element is corrupted (-1)
+ *           bad_header    1 log_n, 2 q_limbs or 3 p_limbs made wrong in a weight header (0)
+ *           bad_header_call  0 the first weight (ROTSUM, or a layer's kernel call), g + 1
+ *                         the first mask of group g's placement (0)
  *   after         handle of an earlier built case (-1). Its first output is this case's
  *                 input, and its ring, secret and context object are shared; log_n, top,
  *                 special, dnum and level follow it.
