@@ -203,9 +203,11 @@
     fault.text = "";
     for (int e = 0; e < entries; e++) if (entry_key(job, e) != 0) keyed.push_back(e);
 
-    // A fault goes where the specification decides the outcome against the job's own code
+    // A fault goes where the specification decides the outcome against the job's own code. A
+    // job that ends with LEVEL does so before it reads its directory, so it keeps LEVEL.
     if (!draw.spoiled) kinds.push_back(FaultAlign);
-    if ((code == constant("ERR_NONE") || code == constant("ERR_CAPACITY")) && entries > 0) begin
+    if ((code == constant("ERR_NONE") || code == constant("ERR_CAPACITY") ||
+         code == constant("ERR_LEVEL")) && entries > 0) begin
       kinds.push_back(FaultEntry);
       if (keyed.size() != 0) kinds.push_back(FaultKeyHeader);
     end
@@ -368,18 +370,15 @@
   endfunction
 
   // Interrupts once halted: ERROR, and DONE for the records written since the last service. A
-  // record write that failed leaves DONE open, because its response did arrive.
-  task automatic service_fault_irq(input bit error, input bit done_optional);
+  // record write that failed sets DONE as well, because its response did arrive.
+  task automatic service_fault_irq(input bit error);
     int unsigned pending;
-    int unsigned done = host.field_value("IRQ.DONE", 1);
     int unsigned expected = error ? host.field_value("IRQ.ERROR", 1) : 0;
-    int unsigned checked = '1;
-    if (done_pending) expected |= done;
-    else if (done_optional) checked &= ~done;
+    if (done_pending) expected |= host.field_value("IRQ.DONE", 1);
     wait_memory_idle(200_000);
     wait_irq(200);
     host.read_reg("IRQ_STATUS", pending);
-    if ((pending & checked) != expected)
+    if (pending != expected)
       fail("test_random", $sformatf("IRQ_STATUS %h, expected %h", pending, expected));
     if (pending != 0) host.write_reg("IRQ_STATUS", pending);
     cycles(3);
@@ -426,8 +425,8 @@
   endfunction
 
   // Interrupts, then the rest of the ring is dropped and the error cleared
-  task automatic resume(input int unsigned head, input bit done_optional);
-    service_fault_irq(1, done_optional);
+  task automatic resume(input int unsigned head);
+    service_fault_irq(1);
     host.write_reg("RING_TAIL", head);
     ring_tail = head;
     clear_error();
@@ -436,8 +435,7 @@
   endtask
 
   // Halted after a failure: the jobs behind it are cancelled or stay unfetched
-  task automatic finish_halt(input int batch[$], input int first, input int unsigned code,
-                             input bit done_optional);
+  task automatic finish_halt(input int batch[$], input int first, input int unsigned code);
     record_t record;
     int unsigned head;
     wait_status("STATUS.HALTED", 1, 20_000);
@@ -454,7 +452,7 @@
       done_pending = 1;
     end
     expect_halted(code);
-    resume(head, done_optional);
+    resume(head);
   endtask
 
   // The record write fails: the job's outputs stand, its record is lost and AXI_WR is posted
@@ -465,9 +463,10 @@
       fail("test_random", $sformatf("job %0d: record written through a failing write", j));
     void'(check_outputs(fault_jobs[j]));
     job_state[j] = JobDone;
+    if (job_irq(fault_jobs[j])) done_pending = 1;
     next_record = (next_record + 1) % ring_size;
     remove_fault(j);
-    finish_halt(batch, position + 1, constant("ERR_AXI_WR"), 1);
+    finish_halt(batch, position + 1, constant("ERR_AXI_WR"));
   endtask
 
   // Abort at a drawn cycle. The specification leaves the race with the job's end open, so
@@ -525,7 +524,7 @@
       end
     end
     expect_halted(posted);
-    resume(head, 0);
+    resume(head);
   endtask
 
   // One ring of the jobs still waiting, up to the first that stops
@@ -571,10 +570,10 @@
       check_failure(j, record);
       if (record.status == snk_model_expect_status(fault_jobs[j].handle)) job_state[j] = JobFailed;
       if (faults[j].kind != FaultNone) remove_fault(j);
-      finish_halt(batch, k + 1, record.status, 0);
+      finish_halt(batch, k + 1, record.status);
       return;
     end
-    service_fault_irq(0, 0);
+    service_fault_irq(0);
   endtask
 
   task automatic run_faults(input draw_t draws[$], input job_t jobs[$]);
