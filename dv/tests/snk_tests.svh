@@ -31,6 +31,7 @@
 `include "test_keydir.svh"
 `include "test_irq.svh"
 `include "test_shapes.svh"
+`include "test_outcomes.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -75,6 +76,11 @@
       "irq_mask": test_irq_mask();
       "kernel7": test_kernel7();
       "gap4": test_gap4();
+      "weight_headers": test_weight_headers();
+      "level_keydir": test_level_keydir();
+      "record_irq": test_record_irq();
+      "sleep_compute": test_sleep_compute();
+      "context_refill": test_context_refill();
       default: fail("tb", $sformatf("no test named %s", name));
     endcase
   endtask
