@@ -299,6 +299,7 @@
       finish_job(jobs[i], 4_000_000, record);
       wake_probe_on = 0;
       power_monitor.stop();
+      wait_memory_idle(200_000);
       wait_irq(200);
       service_irq(host.field_value("IRQ.DONE", 1));
       read_perf("PERF_AWAKE_BANKS", awake[i]);
@@ -350,6 +351,7 @@
     doorbell();
     finish_job(job, 4_000_000, record);
     read_log_on = 0;
+    wait_memory_idle(200_000);
     wait_irq(200);
     service_irq(host.field_value("IRQ.DONE", 1));
 
@@ -366,6 +368,8 @@
              read_log[i], read_log_cycle[i], read_log_writes[i], read_log_reads[i]));
       end
     end
+    note("test_context_refill", $sformatf("%0d read bursts of the job, %0d of them in the prime table or level constants",
+                                          read_log.size(), read_log_hits(context_base + 64, bytes - 64)));
     if (later == 0)
       fail("test_context_refill", "no later read of the prime table or level constants met outstanding transfers, so the case was not reached");
     snk_model_free(handle);
