@@ -111,6 +111,9 @@
   longint unsigned read_log_cycle[$];
   int unsigned read_log_writes[$];
   int unsigned read_log_reads[$];
+  int unsigned read_log_beats[$];
+  int unsigned read_log_ntt[$];
+  logic [NumGates-1:0] read_log_gates[$];
   bit read_log_on;
 
   task automatic start_read_log();
@@ -118,6 +121,9 @@
     read_log_cycle.delete();
     read_log_writes.delete();
     read_log_reads.delete();
+    read_log_beats.delete();
+    read_log_ntt.delete();
+    read_log_gates.delete();
     read_log_on = 1;
     fork
       while (read_log_on) begin
@@ -127,6 +133,9 @@
           read_log_cycle.push_back(mem.cycle);
           read_log_writes.push_back(mem.writes_outstanding);
           read_log_reads.push_back(mem.reads_outstanding);
+          read_log_beats.push_back(int'(m_axi_arlen) + 1);
+          read_log_ntt.push_back(ntt_monitor.pending.size());
+          read_log_gates.push_back(dut.pwr.clk_en);
         end
       end
     join_none
@@ -316,34 +325,68 @@
     end
   endtask
 
-  // A layer whose later calls read the context's prime table or level constants while writes
-  // of its earlier calls still wait for their responses, bit-exact
+  // A layer whose later calls read the context's level constants and conversion tables while
+  // micro-ops are still pending, bit-exact. The testbench sees a pending micro-op as a transfer
+  // of the job still outstanding, an NTT micro-op issued and not retired, or a compute clock
+  // enable on, which the power controller holds on while its domain has work. For a table read,
+  // outstanding reads do not count, because the other bursts of the same table are among them.
+  function automatic bit read_in(input int i, input longint unsigned low, input longint unsigned bytes);
+    return read_log[i] + 64 * read_log_beats[i] > low && read_log[i] < low + bytes;
+  endfunction
+
+  function automatic bit compute_pending(input int i);
+    return read_log_writes[i] != 0 || read_log_ntt[i] != 0 || read_log_gates[i][GATE_NTT] === 1'b1 ||
+           read_log_gates[i][GATE_BCONV] === 1'b1 || read_log_gates[i][GATE_LANES] === 1'b1;
+  endfunction
+
   task automatic test_context_refill();
     record_t record;
     job_t job;
     int handle;
     longint unsigned context_base;
     longint unsigned bytes;
+    longint unsigned directory;
+    longint unsigned entry;
+    longint unsigned table_low[$];
+    longint unsigned table_bytes[$];
     int primes;
-    int top = 3;
+    int top = 2;
     int special = 2;
+    int dnum = 2;
     int first = -1;
-    int later = 0;
+    int constants = 0;
+    int constants_pending = 0;
+    int tables = 0;
+    int tables_pending = 0;
+    bit is_table;
 
+    // Slow write responses and held-back read data keep the stores and loads of each call
+    // outstanding for as long as the engine lets them be
     watchdog.set_budget(6_000_000, "context_refill");
-    mem.set_latency(60, 2500);
-    mem.set_stalls(0, 0, 0, 0, 30);
+    mem.set_latency(60, 1000);
+    mem.set_stalls(0, 20, 0, 0, 30);
     ring_setup(8);
     host.write_reg("IRQ_ENABLE", host.field_value("IRQ.DONE", 1));
     set_enable(1);
 
     handle = new_case(seed_value * 89 + 1);
-    setup_conv(handle, 12, top, special, 2, 4, 4, 4, 4, 1, 1, 1, 0);
+    setup_conv(handle, 12, top, special, dnum, 4, 4, 4, 4, 1, 1, 1, 0);
     case_set(handle, "tag", 32'hc0e0_0001);
     if (!load_case(handle, CaseBase, job)) return;
+
+    // Conversion directory and the tables it names
     context_base = snk_model_addr(handle, "ctx");
     primes = top + 1 + special;
     bytes = 64 + 64 * primes + 32 * (top + 1) * primes;
+    directory = context_base + ((bytes + 63) / 64) * 64;
+    table_low.push_back(directory);
+    table_bytes.push_back(16 * (top + 1) * (dnum + 2));
+    for (int i = 0; i < (top + 1) * (dnum + 2); i++) begin
+      entry = mem_read64(directory + 16 * i) & 64'hff_ffff_ffff;
+      if (entry == 0) continue;
+      table_low.push_back(entry);
+      table_bytes.push_back((longint'(mem_read32(directory + 16 * i + 8)) * 9 + 1) / 2);
+    end
 
     poison_outputs(job);
     post_job(job);
@@ -356,21 +399,37 @@
     service_irq(host.field_value("IRQ.DONE", 1));
 
     foreach (read_log[i]) begin
-      if (!(read_log[i] + 64 * 16 > context_base + 64 && read_log[i] < context_base + bytes)) continue;
-      if (first < 0) begin
-        first = i;
-        continue;
-      end
-      if (read_log_writes[i] != 0 || read_log_reads[i] != 0) begin
-        later++;
-        note("test_context_refill", $sformatf(
-             "context read at %h in memory cycle %0d with %0d writes and %0d reads of the job outstanding",
-             read_log[i], read_log_cycle[i], read_log_writes[i], read_log_reads[i]));
+      is_table = 0;
+      foreach (table_low[t]) if (read_in(i, table_low[t], table_bytes[t])) is_table = 1;
+
+      // Prime table and level constants
+      if (read_in(i, context_base + 64, bytes - 64)) begin
+        constants++;
+        if (first < 0) begin
+          first = i;
+        end else if (read_log_reads[i] != 0 || compute_pending(i)) begin
+          constants_pending++;
+          note("test_context_refill", $sformatf(
+               "constants read at %h in memory cycle %0d: %0d writes and %0d reads outstanding, %0d NTT micro-ops in flight, clock enables %b",
+               read_log[i], read_log_cycle[i], read_log_writes[i], read_log_reads[i], read_log_ntt[i],
+               read_log_gates[i]));
+        end
+      end else if (is_table) begin
+        tables++;
+        if (first >= 0 && compute_pending(i)) begin
+          tables_pending++;
+          note("test_context_refill", $sformatf(
+               "table read at %h in memory cycle %0d: %0d writes outstanding, %0d NTT micro-ops in flight, clock enables %b",
+               read_log[i], read_log_cycle[i], read_log_writes[i], read_log_ntt[i], read_log_gates[i]));
+        end
       end
     end
-    note("test_context_refill", $sformatf("%0d read bursts of the job, %0d of them in the prime table or level constants",
-                                          read_log.size(), read_log_hits(context_base + 64, bytes - 64)));
-    if (later == 0)
-      fail("test_context_refill", "no later read of the prime table or level constants met outstanding transfers, so the case was not reached");
+    note("test_context_refill", $sformatf(
+         "%0d read bursts of the job, %0d in the prime table or level constants (%0d after the first with a micro-op pending), %0d in the conversion directory or tables (%0d with a micro-op pending)",
+         read_log.size(), constants, constants_pending, tables, tables_pending));
+    if (tables_pending == 0)
+      fail("test_context_refill", "no read of the conversion directory or tables met a pending micro-op");
+    if (constants_pending == 0)
+      fail("test_context_refill", "no later read of the prime table or level constants met a pending micro-op, so the case was not reached");
     snk_model_free(handle);
   endtask
