@@ -250,39 +250,68 @@
     snk_model_free(handle);
   endtask
 
-  // Banks that an access waits on while the mover and the base converter have no work, so the
-  // access is the NTT's or the lanes'
-  longint unsigned compute_wake_cycles;
-  longint unsigned compute_wake_ntt;
+  // Accesses that wait on a bank that is asleep or still waking while every unit is gated off,
+  // and the unit that starts first after each such wait. With every clock enable off no unit
+  // has work or is busy, so the waiting micro-op sits at the dispatcher and the first unit to
+  // start takes it. The NTT starts when it takes a micro-op or its enable rises, the others
+  // when their enables rise. Two units starting in one cycle leave the access unattributed.
+  longint unsigned wake_wait_cycles;
+  longint unsigned wake_idle_cycles;
+  int unsigned wake_ntt;
+  int unsigned wake_lanes;
+  int unsigned wake_mover;
+  int unsigned wake_other;
   bit wake_probe_on;
 
   task automatic start_wake_probe();
-    compute_wake_cycles = 0;
-    compute_wake_ntt = 0;
+    wake_wait_cycles = 0;
+    wake_idle_cycles = 0;
+    wake_ntt = 0;
+    wake_lanes = 0;
+    wake_mover = 0;
+    wake_other = 0;
     wake_probe_on = 1;
     fork
-      while (wake_probe_on) begin
-        @(posedge clk_free);
-        if ((dut.pwr.bank_wanted & ~dut.pwr.bank_awake) != 0 && dut.pwr.clk_en[GATE_DMA] !== 1'b1 &&
-            dut.pwr.clk_en[GATE_BCONV] !== 1'b1) begin
-          compute_wake_cycles++;
-          if (dut.pwr.clk_en[GATE_LANES] !== 1'b1) compute_wake_ntt++;
+      begin
+        bit waited = 0;
+        logic [NumGates-1:0] started;
+        while (wake_probe_on) begin
+          @(posedge clk_free);
+          started = dut.pwr.clk_en;
+          if (dut.ntt_uop.valid === 1'b1 && dut.ntt_uop.ready === 1'b1) started[GATE_NTT] = 1'b1;
+          if ((dut.pwr.bank_wanted & ~dut.pwr.bank_awake) != 0) wake_wait_cycles++;
+
+          // First start after a wait with every unit idle
+          if (waited && started != '0) begin
+            case (started)
+              NumGates'(1) << GATE_NTT: wake_ntt++;
+              NumGates'(1) << GATE_LANES: wake_lanes++;
+              NumGates'(1) << GATE_DMA: wake_mover++;
+              default: wake_other++;
+            endcase
+            waited = 0;
+          end
+
+          if ((dut.pwr.bank_wanted & ~dut.pwr.bank_awake) != 0 && started === '0) begin
+            wake_idle_cycles++;
+            waited = 1;
+          end
         end
       end
     join_none
   endtask
 
-  // A rotation sum and a layer whose NTT and lane micro-ops meet banks that went to sleep while
-  // a slow memory kept the job waiting, both bit-exact
+  // A rotation sum behind a slow memory, whose NTT and lane micro-ops may meet banks that went
+  // to sleep while the job waited, and one whose weights arrive late, so that its lanes may
+  // write the outputs into banks that slept meanwhile, both bit-exact
   task automatic test_sleep_compute();
     record_t record;
     job_t jobs[2];
     int handle;
-    longint unsigned awake[2];
+    longint unsigned awake;
+    longint unsigned weight;
 
-    watchdog.set_budget(8_000_000, "sleep_compute");
-    mem.set_latency(1500, 200);
-    mem.set_jitter(500, 100);
+    watchdog.set_budget(4_000_000, "sleep_compute");
     ring_setup(8);
     host.write_reg("IRQ_ENABLE", host.field_value("IRQ.DONE", 1));
     set_enable(1);
@@ -293,36 +322,52 @@
     case_set(handle, "rescale", 1);
     case_set(handle, "tag", 32'h51ee_0001);
     if (!load_case(handle, CaseBase, jobs[0])) return;
-    handle = new_case(seed_value * 83 + 2);
-    setup_conv(handle, 12, 3, 2, 2, 4, 4, 4, 4, 1, 1, 1, 0);
-    case_set(handle, "tag", 32'h51ee_0002);
+    handle = new_case(seed_value * 83 + 3);
+    setup_rotsum(handle, 2, 2, 2, 1, 3);
+    case_set(handle, "rot0", random.range(1, (1 << 11) - 1));
+    case_set(handle, "tag", 32'h51ee_0003);
     if (!load_case(handle, CaseBase + CaseSpacing, jobs[1])) return;
 
     foreach (jobs[i]) begin
+      mem.clear_slow_ranges();
+      if (i == 0) begin
+        mem.set_latency(1500, 200);
+        mem.set_jitter(500, 100);
+      end else begin
+        // Weights after ModDown, held back far longer than the rest of the call takes
+        mem.set_latency(200, 100);
+        mem.set_jitter(0, 0);
+        weight = snk_model_addr(jobs[i].handle, "weight");
+        mem.add_slow_range(weight, snk_model_addr(jobs[i].handle, "ct_out") - weight, 20_000);
+      end
+
       host.write_reg("CTRL", constant_field("CTRL.ENABLE") | constant_field("CTRL.PERF_CLEAR"));
       poison_outputs(jobs[i]);
       post_job(jobs[i]);
       power_monitor.start();
       start_wake_probe();
       doorbell();
-      finish_job(jobs[i], 4_000_000, record);
+      finish_job(jobs[i], 2_000_000, record);
       wake_probe_on = 0;
       power_monitor.stop();
       wait_memory_idle(200_000);
       wait_irq(200);
       service_irq(host.field_value("IRQ.DONE", 1));
-      read_perf("PERF_AWAKE_BANKS", awake[i]);
+      read_perf("PERF_AWAKE_BANKS", awake);
       note("test_sleep_compute", $sformatf(
-           "job %0d: %0d cycles, %0d bank-cycles awake of %0d, %0d asleep, %0d cycles an access waited on a bank, %0d with the mover and base converter idle (%0d of them with the lanes idle too)",
-           i, record.cycles, awake[i], longint'(record.cycles) * BANKS,
-           power_monitor.sleeping_bank_cycles, power_monitor.waiting_on_sleep,
-           compute_wake_cycles, compute_wake_ntt));
-      if (compute_wake_cycles == 0)
-        fail("test_sleep_compute", $sformatf("job %0d: no NTT or lane access met a sleeping bank, so the case was not reached", i));
-      if (awake[i] >= longint'(record.cycles) * BANKS)
+           "job %0d: %0d cycles, %0d bank-cycles awake of %0d, %0d asleep, %0d cycles an access waited on a bank, %0d of them with every unit gated off, after which the first to start was the NTT %0d times, the lanes %0d, the mover %0d and two units at once %0d",
+           i, record.cycles, awake, longint'(record.cycles) * BANKS,
+           power_monitor.sleeping_bank_cycles, wake_wait_cycles, wake_idle_cycles, wake_ntt,
+           wake_lanes, wake_mover, wake_other));
+      if (i == 0 && wake_ntt + wake_lanes == 0)
+        fail("test_sleep_compute", "job 0: no NTT or lane access met a sleeping bank, so the case was not reached");
+      if (i == 1 && wake_lanes == 0)
+        fail("test_sleep_compute", "job 1: no lane access met a sleeping bank, so the case was not reached");
+      if (awake >= longint'(record.cycles) * BANKS)
         fail("test_sleep_compute", $sformatf("job %0d: PERF_AWAKE_BANKS shows no bank asleep", i));
       snk_model_free(jobs[i].handle);
     end
+    mem.clear_slow_ranges();
   endtask
 
   // A layer whose later calls read the context's level constants and conversion tables while
