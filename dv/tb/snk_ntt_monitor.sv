@@ -37,6 +37,10 @@ module snk_ntt_monitor
 
   initial clear();
 
+  function automatic int unsigned in_flight();
+    return pending.size();
+  endfunction
+
   function automatic void report();
     foreach (transforms[i])
       if (transforms[i] != 0)

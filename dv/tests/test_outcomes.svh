@@ -134,7 +134,7 @@
           read_log_writes.push_back(mem.writes_outstanding);
           read_log_reads.push_back(mem.reads_outstanding);
           read_log_beats.push_back(int'(m_axi_arlen) + 1);
-          read_log_ntt.push_back(ntt_monitor.pending.size());
+          read_log_ntt.push_back(ntt_monitor.in_flight());
           read_log_gates.push_back(dut.pwr.clk_en);
         end
       end
