@@ -34,6 +34,7 @@
 `include "test_layer_edges.svh"
 `include "test_meet.svh"
 `include "test_conv_calls.svh"
+`include "test_outcomes.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -85,6 +86,11 @@
       "stop_pairs": test_stop_pairs();
       "irq_meet": test_irq_meet();
       "abort_calls": test_abort_calls();
+      "weight_headers": test_weight_headers();
+      "level_keydir": test_level_keydir();
+      "record_irq": test_record_irq();
+      "sleep_compute": test_sleep_compute();
+      "context_refill": test_context_refill();
       default: fail("tb", $sformatf("no test named %s", name));
     endcase
   endtask
