@@ -10,8 +10,16 @@ failing the run.
 Failing tests
 -------------
 
-No row of ``dv/tests.txt`` fails today, and ``dv/known_failures.txt`` is
-empty. The row top-red-abort_failed found that an abort written while a job
+Two rows of ``dv/tests.txt`` fail today, and ``dv/known_failures.txt`` lists
+them. Each aims at a case that no row reaches, and each job in them
+matches the model bit for bit.
+
+* top-red-sleep_compute expects an NTT or lanes access to wait on a
+  sleeping bank. It never sees one (see Weaknesses).
+* top-red-context_refill expects a read of context constants while
+  micro-ops of the job are pending. It never sees one (see Weaknesses).
+
+The row top-red-abort_failed found that an abort written while a job
 drained after a read error ended the job with ABORT, although the interface
 document gives such a job its own code. The mover now tells the sequencer of
 each error response as it arrives, and the command unit posts the failed
@@ -100,9 +108,41 @@ Targets
 Not built yet
 -------------
 
-Every feature of the interface document is built. The full build is
-synthesized and timed in units and parts but not laid out, because even the
-reduced build is past the 40,000 cells of a whole-block layout.
+Every feature of the interface document is built, but large rings hold few
+limbs. The placements keep c0, c1 and the key ring of a call resident as
+whole limbs, so until a streamed placement is built the largest limb count
+n = L + 1 that completes falls quickly with N. The table gives it for a few
+job shapes, over dnum 1 to 4 and k = alpha or alpha + 1, with ws_size at
+its largest (0xFFFFFFC0). Every smaller n also runs, and the figure in
+parentheses is the same job with RESCALE. The 32x32 layer has N/2048
+channels in and out, and the accuracy column is the 16x16x16 to 8x8x32
+stride-2 layer. DESC marks a layer that does not fit N/2 slots, and "none"
+a job that ends with CAPACITY at every n.
+
+======= ===== ========= ========= ========= ========= ========= ========
+Build   N     ROTSUM    ROTSUM    ROTSUM    CONV 3x3  CONV 3x3  CONV 3x3
+              R=1 O=1   R=8 O=1   R=8 O=8   8x8x4     32x32     accuracy
+======= ===== ========= ========= ========= ========= ========= ========
+full    2^12  32        32        32        32        32        DESC
+full    2^13  32        32        32        32        32        32
+full    2^14  32        32        22 (21)   32        17        21
+full    2^15  12 (11)   12 (11)   none      12        none      none
+full    2^16  2         2         none      none      none      none
+reduced 2^12  11 (10)   11 (10)   none      11        5         DESC
+======= ===== ========= ========= ========= ========= ========= ========
+
+At 2^15 and 2^16 the scratchpad has only 64 and 32 limb slots, so c0, c1,
+the key ring and the special-basis accumulators of a call with several
+outputs no longer fit, and at 2^14 the kernel call of a layer with many
+groups sets the bound. The reference model's ``snk_model_check limits``
+prints the table from the Capacity rule of the interface document, and
+``dv/model/test_limits.py`` (``make test-model``) checks it against the
+model. The rows top-red-max_limbs and top-red-max_limbs-rs run the reduced
+build at 11 limbs, at 10 limbs with a rescale, and to CAPACITY at 12.
+
+The full build is synthesized and timed in units and parts but not laid
+out, because even the reduced build is past the 40,000 cells of a
+whole-block layout.
 
 Weaknesses
 ----------
@@ -179,11 +219,12 @@ Weaknesses
   because PDR gave no answer on it in 8 minutes. Its other properties are
   unbounded. It leaves out the banks, the launch register and the return
   path, and the launch data is checked in simulation only.
-* The arbiter visits every port only when the port count is a power of two,
-  because its rotating index wraps at that width. The scratchpad uses 8
-  ports. At 3 ports the scratchpad proof's harness fails head progress at
-  step 6.
-* A prime table fill while micro-ops are pending is not tested.
+* A prime table fill while micro-ops are pending is not tested. The row
+  top-red-context_refill aims at it and fails (``dv/known_failures.txt``).
+  On its ports the prime table is read once a job and the level constants at
+  the start of each call, always with nothing of the job outstanding and
+  every clock enable off, and the interface document does not say whether
+  calls may overlap, so the case cannot be forced from the ports.
 * PERF_DEAD_BANKS counts bank-cycles awake with no live data, including the
   wake window, so the dead-bank target is judged on the testbench's probe,
   which allows each bank its wake latency.
@@ -213,61 +254,75 @@ Weaknesses
   context or its conversion tables, a layer's weights or masks, or the
   workspace, and no DESC from a context header. A read error goes only on a
   beat that the job must read. An abort is aimed at a drawn cycle, not at a
-  drawn micro-op, so an abort in the cycle a job completes is left to
-  chance.
-* The interface document does not say whether a record write that fails
-  sets IRQ_STATUS.DONE, although its write response does arrive. The fault
-  rows accept either when no other record has been written since the
-  interrupts were last cleared.
-* The interface document does not order the LEVEL of a ROTSUM that
-  rescales at level 0, which may stop the job at the rescale, against a
-  KEYDIR of the same job. The fault rows therefore put no directory or key
-  fault on a job that ends with LEVEL.
-* The model reads three points of the capacity rule that its text leaves
-  open. A call is keyed when any directory entry of the call has a Galois
-  element other than 1, so a conjugation counts. "That sum" of the spilled
-  placement is the running total, compared with the last source slot by
-  quotient. A ROTSUM that rescales at level 0 ends with LEVEL, not CAPACITY.
+  drawn micro-op. The row top-red-abort_complete aims aborts at every cycle
+  from 11 before to 8 after a job's header write, which covers the cycle in
+  which the job completes.
 * Mutant M07's equivalence proof holds for the three parameter sets proved.
   A larger scratchpad would need the proof again.
-* The scratchpad row address is 16 bits wide, so BANKS × BANK_ROWS can be at
-  most 65,536, and elaboration stops with an error above that. Below 32 lanes
-  the scratchpad therefore cannot hold the full build's 2^21 words, and the
-  16-lane rows (top-l16-rotsum, top-l16-conv) run with half of them.
-* The completion record's field offsets are named in the command unit and
-  again in its checker, not once in the package as the descriptor's are.
+* The scratchpad's row fields are 18 bits in the full build, enough for the
+  full build's 2^21 words at 8 lanes, and 15 bits in the reduced build. The
+  scratchpad and the dispatcher use only the low bits that BANKS x BANK_ROWS
+  needs, but the other units compute rows at the package width, so
+  synthesis of the full build keeps three row bits in them that the
+  scratchpad ignores. No test runs a scratchpad above 2^17 rows. The 8-lane
+  scratchpad of 2^21 words (2^18 rows) is only elaborated.
+* The 16-lane rows take 2.4% (top-l16-rotsum) and 3.4% (top-l16-conv) more
+  cycles with 2,048 rows a bank, which holds the full 2^21 words, than they
+  did with 1,024. Their memory traffic is the same and their transforms take
+  longer (3,721 cycles on average against 3,687), which points to more bank
+  sharing. The cause has not been investigated.
 * Only the rows top-red-rotsum-strict, top-red-conv-strict and
   top-conv-strict set ``SNK_RAM_STRICT_READ``, all three in the simulator,
   and top-conv-strict only in ``make test-release``, outside CI. In
   every other row, and in the coverage run, the flop arrays other than the key
   directory still return their last word after its valid cycle.
 * Only the scratchpad's testbench meets a sleeping bank on a port other than
-  the mover's write port. No top-level test reaches that case.
+  the mover's write port. The row top-red-sleep_compute aims at an NTT or
+  lanes access that meets a sleeping bank at the top level and fails
+  (``dv/known_failures.txt``). The banks of a call are woken together at its
+  start while the mover loads its inputs and stay wanted until the call
+  ends, so every wait on a sleeping bank with all units idle ends with the
+  mover starting.
 * The feature table of the top-level tests (``dv/tests/README.rst``) leaves
-  these cases of the interface document with no test aimed at them: an abort
-  in the cycle in which the running job completes, several stopping causes
-  in one cycle, an IRQ_STATUS write that meets a new event of the same bit,
-  the performance counters' high-word holding register (no test counts past
-  2^32), a packing gap above 4, and kernel 5 in a standard layer. L + 1 + k
-  above 64 cannot be made on its own, because L + 1 and k are each at most
-  32, so its DESC check is not reached from the ports.
+  two cases of the interface document with no test aimed at them: the
+  performance counters' high-word holding register (no test counts past
+  2^32), and L + 1 + k above 64, which cannot be made on its own because
+  L + 1 and k are each at most 32, so its DESC check is not reached from the
+  ports. A packing gap above 32 needs N = 2^15 or more and is not tested
+  (top-red-gap_max runs gap 32 at 2^12).
+* The meeting-case rows aim at events that the ports show and sweep their
+  register write over a window of cycles around them (dv/tests/README.rst).
+  The interface document does not say how many cycles after the register
+  port accepts a CTRL write it takes effect, so the rows check only the
+  order of outcomes across the sweep. For example, an abort accepted one or
+  two cycles before a read error beat still loses to it.
+* top-red-abort_calls aborts between the calls of a 1x1 layer, whose kernel
+  call is not keyed. An abort after a keyed kernel call is not run, because
+  a 3x3 kernel call alone took 292,000 cycles.
+* The plaintext header checks are tested at the top level on a ROTSUM's
+  first weight and a CONV job's first mask (top-red-weight_headers). A bad
+  header on the first weight of a CONV job's kernel call is tested only in
+  the expander's unit test.
 * The top-level bus-error rows (axi_rd_cancel, axi_wr_job) and the full-queue
   row run on the reduced build only. Their header-write checks cover a
-  ROTSUM job, and no test fails the header write of a CONV job. The fault
-  rows of the random test also make the DR-15 case and an AXI_WR record at
-  the top level on the full build (seeds 106 and 135), in the simulator only.
+  ROTSUM job, and top-red-abort_calls fails the header write of a CONV job.
+  The fault rows of the random test also make the DR-15 case and an AXI_WR
+  record at the top level on the full build (seeds 106 and 135), in the
+  simulator only.
 * 22 lines and 23 branches are hit by no test, all listed in
   ``build/coverage/uncovered.txt`` after ``make coverage``. Most are in the
   sequencer: the expander's stop checks in the states between a layer's
   calls (an abort landing there), the layer walker's WkFinal step, its
   CAPACITY for more groups than one call can output, and its own field
   check, which the command unit's check always meets first from the ports.
-  The branch added on commit dac4d39 is the expander's rule that a setup
-  read's error wins over an abort that reaches it before the setup is done.
-  Two runs of top-red-abort_failed with the error on the first beat of the
-  context read and of the key directory read (not kept as rows) ended the
-  setup before the abort, written 6 cycles after the error beat, reached
-  the sequencer, so no test makes that race.
+  The expander's rule that a setup read's error wins over an abort that
+  reaches it before the setup is done is reached only in the expander's unit
+  test (rows unit-expand, unit-expand-vl and unit-expand-64), which aborts
+  one and three cycles after an error on the first beat of the prime table.
+  No top-level test makes that race. Two runs of top-red-abort_failed with
+  the error on the first beat of the context read and of the key directory
+  read (not kept as rows) ended the setup before the abort, written 6 cycles
+  after the error beat, reached the sequencer.
 * ``make coverage`` took 1,115 s of wall time and 3,222 CPU-seconds in the
   run of ``.ci/run`` on commit fe656e9, on six cores of a loaded machine,
   against an aim of 10 to 15 minutes.
