@@ -4,6 +4,7 @@ module tb;
 
   localparam int unsigned RingIdxW = 15;
   localparam int unsigned Timeout = 200000;
+  localparam longint unsigned WatchdogCycles = 3_000_000;
 
   // Register offsets and fields of the external interface
   localparam logic [11:0] RegId = 12'h000;
@@ -1353,9 +1354,10 @@ module tb;
     $finish;
   end
 
+  // Simulated-time watchdog
   initial begin
-    #(64'd10 * 64'd3_000_000);
-    $display("TEST FAILED: wall-clock limit in simulated time");
+    #(64'd10 * WatchdogCycles);
+    $display("TEST FAILED: simulated-time watchdog expired after %0d cycles", WatchdogCycles);
     $finish;
   end
 
