@@ -49,6 +49,13 @@ if [[ "${SIM_THREADS:-0}" -gt 0 ]]; then
   poppy_threads=(--threads "$SIM_THREADS")
 fi
 
+# SIM_FIRST_FAILURE=1 ends a Poppy run at its first error or failed assertion.
+# The mutant runs set it, because that first failure already kills the mutant.
+poppy_stop=()
+if [[ "${SIM_FIRST_FAILURE:-0}" -eq 1 ]]; then
+  poppy_stop=(--stop-after-errors 1)
+fi
+
 case "$simulator:$step" in
   sim:build | poppy:build)
     # Poppy compiles at every run in a few seconds; this catches a compile error once
@@ -60,7 +67,7 @@ case "$simulator:$step" in
     if [[ -n "$random_start" ]]; then
       start_options=(--two-state=random:"$seed" --two-state-module "$random_start")
     fi
-    poppy sim "${poppy_threads[@]}" --top "$top" --seed "$seed" \
+    poppy sim "${poppy_threads[@]}" "${poppy_stop[@]}" --top "$top" --seed "$seed" \
       --c-include "$root/sw/include" --c-include "$root/dv/model" \
       "${start_options[@]}" "${params[@]}" "${defines[@]}" -f "$file_list" "${c_files[@]}" \
       "${plusargs[@]}" +SEED="$seed"
