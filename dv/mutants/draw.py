@@ -3,7 +3,8 @@
 
 Lines are drawn with shuf from a fixed random source, half from control logic and half from
 datapath logic. New draws only append rows to the table; existing rows are never redrawn, and
-a row that left the table (removed.tsv) is never drawn again.
+a row that left the table (removed.tsv) is never drawn again. With --units, a draw adds rows
+for the named units alone, whatever the table holds.
 """
 
 import argparse
@@ -128,25 +129,56 @@ def read_rows(path):
     return [line.split("\t") for line in lines[1:] if line.strip()]
 
 
+def draw_units(pool, units, count, seed):
+    """count rows for each named unit, half of them in control logic where it has enough."""
+    picks = []
+    for unit in units:
+        lines = [(where, is_control) for where, is_control in pool
+                 if pathlib.Path(where.rsplit(":", 1)[0]).stem.startswith(unit)]
+        control = shuffle([where for where, is_control in lines if is_control], seed) if lines else []
+        datapath = shuffle([where for where, is_control in lines if not is_control], seed) if lines else []
+        control_wanted = min(len(control), max((count + 1) // 2, count - len(datapath)))
+        datapath_wanted = min(len(datapath), count - control_wanted)
+        if control_wanted + datapath_wanted < count:
+            print(f"{unit}: only {control_wanted + datapath_wanted} lines left to draw")
+        picks += control[:control_wanted] + datapath[:datapath_wanted]
+    return picks
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--count", type=int, default=30, help="rows the table is filled up to")
+    parser.add_argument("--units", default="", help="module prefixes, comma-separated, to add rows for "
+                        "(snk_spad,snk_dma,snk_cmd,snk_seq), instead of filling the table up")
+    parser.add_argument("--add", type=int, default=2, help="rows to add for each named unit")
     parser.add_argument("--table", default="dv/mutants/table.tsv")
     parser.add_argument("--removed", default="dv/mutants/removed.tsv")
     parser.add_argument("--seed", default="snooker-mutants")
     args = parser.parse_args()
 
-    # Rows that left the table keep their line and id out of later draws
+    # Rows that left the table keep their line and id out of later draws, and a line
+    # of the table stays out under a new number after an edit above it
     table = pathlib.Path(args.table)
     existing = read_rows(table)
     removed = read_rows(pathlib.Path(args.removed))
     taken = {row[1] for row in existing + removed}
-    pool = [row for row in candidates(pathlib.Path("rtl")) if row[0] not in taken]
-    control = shuffle([where for where, is_control in pool if is_control], args.seed)
-    datapath = shuffle([where for where, is_control in pool if not is_control], args.seed)
-    control_wanted = max(0, (args.count + 1) // 2 - sum(row[2] == "control" for row in existing))
-    datapath_wanted = max(0, args.count // 2 - sum(row[2] == "datapath" for row in existing))
-    picks = control[:control_wanted] + datapath[:datapath_wanted]
+    taken_text = {(row[1].rsplit(":", 1)[0], row[6]) for row in existing if len(row) > 6}
+    pool = []
+    for where, is_control in candidates(pathlib.Path("rtl")):
+        path, number = where.rsplit(":", 1)
+        text = pathlib.Path(path).read_text().splitlines()[int(number) - 1].strip()
+        if where not in taken and (path, text) not in taken_text:
+            pool.append((where, is_control))
+    control_pool = {where for where, is_control in pool if is_control}
+
+    if args.units:
+        picks = draw_units(pool, [unit for unit in args.units.split(",") if unit], args.add, args.seed)
+    else:
+        control = shuffle([where for where, is_control in pool if is_control], args.seed)
+        datapath = shuffle([where for where, is_control in pool if not is_control], args.seed)
+        control_wanted = max(0, (args.count + 1) // 2 - sum(row[2] == "control" for row in existing))
+        datapath_wanted = max(0, args.count // 2 - sum(row[2] == "datapath" for row in existing))
+        picks = control[:control_wanted] + datapath[:datapath_wanted]
 
     lines = table.read_text().splitlines() if table.exists() else ["id\tlocation\tkind\told\tnew\ttest\tline"]
     next_id = max((int(row[0][1:]) for row in existing + removed), default=0) + 1
@@ -154,7 +186,7 @@ def main():
         path, number = where.rsplit(":", 1)
         text = pathlib.Path(path).read_text().splitlines()[int(number) - 1]
         old, new, _ = mutate(text)
-        kind = "control" if where in control else "datapath"
+        kind = "control" if where in control_pool else "datapath"
         lines.append(f"M{next_id:02d}\t{where}\t{kind}\t{old}\t{new}\t{test_of(path)}\t{text.strip()}")
         next_id += 1
     table.write_text("\n".join(lines) + "\n")
