@@ -157,6 +157,7 @@ module tb_expand #(
 
   // Sequencer core: stream sink, prime table, in-flight count, injected unit error
   int in_flight;
+  bit uop_failed;
 
   function automatic int pack_operand(operand_t value);
     return {value.valid, value.last_read, 8'd0, value.region, value.row};
@@ -169,14 +170,16 @@ module tb_expand #(
       seq.err_code <= ERR_NONE;
       in_flight <= 0;
       uop_total <= 0;
+      uop_failed <= 1'b0;
     end else begin
       seq.uop_ready <= ($urandom_range(99) < ready_percent);
       if (in_flight > 0) begin
         in_flight <= in_flight - 1;
       end
       if (seq.uop_valid && seq.uop_ready) begin
-        // Interpreter failures are counted on the C side
-        void'(exp_uop(
+        // The C side counts every interpreter failure and prints the first few. We
+        // raise an error on the first one too, so a run told to stop there can.
+        if (exp_uop(
             int'(seq.uop.unit),
             int'(seq.uop.op),
             int'(seq.uop.prime),
@@ -205,7 +208,10 @@ module tb_expand #(
             longint'(seq.uop.imm),
             int'(seq.uop.count),
             longint'(seq.uop.mem_addr)
-        ));
+        ) != 0 && !uop_failed) begin
+          $error("micro-op %0d fails in the model", uop_total + 1);
+          uop_failed <= 1'b1;
+        end
         uop_total <= uop_total + 1;
         in_flight <= $urandom_range(40);
         if (inject_after > 0 && uop_total + 1 - uop_base == inject_after) begin
@@ -285,9 +291,12 @@ module tb_expand #(
       $error("case %0d: %0d micro-ops after a setup failure", case_id, uop_count);
       errors++;
     end
-    errors += exp_check(
-        int'(job.done_err), int'(job.done_level), longint'(job.done_log_scale), injected
-    );
+    if (exp_check(
+            int'(job.done_err), int'(job.done_level), longint'(job.done_log_scale), injected
+        ) != 0) begin
+      $error("case %0d: results differ from the model", case_id);
+      errors++;
+    end
     $display("tb_expand: case %0d done in %0d cycles, %0d micro-ops, error %0d", case_id, cycles,
              uop_count, job.done_err);
     @(posedge clk);
