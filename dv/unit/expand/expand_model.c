@@ -58,9 +58,53 @@ static u64 powmod(u64 a, u64 e, u64 q) {
 static u64 invmod(u64 a, u64 q) { return powmod(a, q - 2, q); }
 
 static unsigned brev(unsigned x, int bits) {
-  unsigned r = 0;
-  for (int i = 0; i < bits; i++) r |= ((x >> i) & 1u) << (bits - 1 - i);
-  return r;
+  x = ((x >> 1) & 0x55555555u) | ((x & 0x55555555u) << 1);
+  x = ((x >> 2) & 0x33333333u) | ((x & 0x33333333u) << 2);
+  x = ((x >> 4) & 0x0f0f0f0fu) | ((x & 0x0f0f0f0fu) << 4);
+  x = ((x >> 8) & 0x00ff00ffu) | ((x & 0x00ff00ffu) << 8);
+  x = (x >> 16) | (x << 16);
+  return bits > 0 ? x >> (32 - bits) : 0;
+}
+
+// Twiddle table psi^brev(k) of one transform size. We keep every table we have
+// built, because a power per butterfly group took most of the test's run time.
+#define MAX_TWIDDLE_TABLES 256
+typedef struct {
+  u64 q, psi;
+  int log_n;
+  u64 *w;
+} twiddle_t;
+static twiddle_t twiddle_tables[MAX_TWIDDLE_TABLES];
+static int num_twiddle_tables;
+
+static const u64 *twiddles(u64 q, u64 psi, int log_n) {
+  for (int i = 0; i < num_twiddle_tables; i++) {
+    const twiddle_t *t = &twiddle_tables[i];
+    if (t->q == q && t->psi == psi && t->log_n == log_n) return t->w;
+  }
+  if (num_twiddle_tables == MAX_TWIDDLE_TABLES) {
+    for (int i = 0; i < num_twiddle_tables; i++) free(twiddle_tables[i].w);
+    num_twiddle_tables = 0;
+  }
+
+  int n = 1 << log_n;
+  u64 *power = malloc(sizeof(u64) * (size_t)n);
+  u64 *w = malloc(sizeof(u64) * (size_t)n);
+  if (!power || !w) {
+    fprintf(stderr, "expand_model: out of memory for twiddles\n");
+    exit(1);
+  }
+  power[0] = powmod(psi, 0, q);
+  for (int k = 1; k < n; k++) power[k] = mulmod(power[k - 1], psi % q, q);
+  for (int k = 0; k < n; k++) w[k] = power[brev((unsigned)k, log_n)];
+  free(power);
+
+  twiddle_t *t = &twiddle_tables[num_twiddle_tables++];
+  t->q = q;
+  t->psi = psi;
+  t->log_n = log_n;
+  t->w = w;
+  return w;
 }
 
 // Prime table as filled by the expander
@@ -73,10 +117,11 @@ static int filled_valid[MAX_PRIMES];
 // Negacyclic NTT, output in bit-reversed order: A[j] = a(psi^(2 brev(j) + 1))
 static void ntt_forward(u64 *a, int log_n, u64 q, u64 psi) {
   int n = 1 << log_n;
+  const u64 *table = twiddles(q, psi, log_n);
   for (int m = 1, t = n; m < n; m <<= 1) {
     t >>= 1;
     for (int i = 0; i < m; i++) {
-      u64 w = powmod(psi, brev(m + i, log_n), q);
+      u64 w = table[m + i];
       for (int j = 2 * i * t; j < 2 * i * t + t; j++) {
         u64 u = a[j], v = mulmod(a[j + t], w, q);
         a[j] = addmod(u, v, q);
@@ -89,9 +134,10 @@ static void ntt_forward(u64 *a, int log_n, u64 q, u64 psi) {
 static void ntt_inverse(u64 *a, int log_n, u64 q, u64 psi) {
   int n = 1 << log_n;
   u64 psi_inv = invmod(psi, q);
+  const u64 *table = twiddles(q, psi_inv, log_n);
   for (int m = n >> 1, t = 1; m >= 1; m >>= 1, t <<= 1) {
     for (int i = 0; i < m; i++) {
-      u64 w = powmod(psi_inv, brev(m + i, log_n), q);
+      u64 w = table[m + i];
       for (int j = 2 * i * t; j < 2 * i * t + t; j++) {
         u64 u = a[j], v = a[j + t];
         a[j] = addmod(u, v, q);
