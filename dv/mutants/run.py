@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import re
 import shutil
@@ -15,6 +16,23 @@ from draw import mutate  # noqa: E402
 
 MAX_WAIVERS = 2
 LINT = ["verilator", "--lint-only", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
+
+# The line that the test runner adds to a log when it stops a run at one of its limits
+RUNNER_STOP = re.compile(r"^(?:wall-clock limit of \d+ s|CPU-time limit of \d+ s|log size limit of \d+ bytes) reached$",
+                         re.MULTILINE)
+BUILD_FAILED = re.compile(r"^build of \S+ failed", re.MULTILINE)
+
+# Failures of the test's own: a runtime $error or $fatal and a failed assertion, which
+# the simulators report with their time, and the testbench's own failure line, which
+# its cycle and simulated-time watchdogs print as well. A bracketed tag other than a
+# failed assertion is a check of the simulator's, so it does not count.
+REPORT = re.compile(r"^(?:ERROR|FATAL): (\S+:\d+): (.*)\n\s+Time: (\d+)\s+Scope: (\S+)"
+                    r"|^\[(\d+)\] %(?:Error|Fatal): (\S+:\d+): (.*)", re.MULTILINE)
+VERDICT = re.compile(r"^(?:TEST FAILED\b|FAIL\b|[\w-]+: FAIL(?:ED)?\b).*", re.MULTILINE)
+ASSERTION = "[ProcAssertFail]"
+
+# Expected CPU seconds of a test with no entry in the runner's times, for the order of runs
+DEFAULT_COST = 60.0
 
 
 def read_table(path):
@@ -43,6 +61,17 @@ def read_tests(path):
     return rows
 
 
+def read_costs(path):
+    """CPU seconds per test from the runner's record of earlier runs."""
+    costs = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            fields = line.split("#", 1)[0].split()
+            if len(fields) == 2:
+                costs[fields[0]] = float(fields[1])
+    return costs
+
+
 def export(rev, target):
     """Unpack the committed tree, so uncommitted edits in the work tree never reach a run."""
     target.mkdir(parents=True)
@@ -64,24 +93,59 @@ def lint(work, test=None):
     return errors[0] if errors else f"lint exited {result.returncode}"
 
 
-def run_test(work, name, timeout):
+def first_failure(text):
+    """The first failure of the test's own in a log, quoted briefly, or None."""
+    found = []
+    for match in REPORT.finditer(text):
+        if match.group(1):
+            where, message, time_stamp, scope = match.group(1, 2, 3, 4)
+        else:
+            time_stamp, where, message = match.group(5, 6, 7)
+            scope = ""
+        if message.startswith(ASSERTION) or message.startswith("Assertion failed"):
+            name = scope.rsplit(".", 1)[-1] if scope else "assertion"
+            message = f"assertion {name} failed"
+        elif message.startswith("["):
+            continue
+        found.append((match.start(), f"{message.strip()} ({where}, time {time_stamp})"))
+        break
+    verdict = VERDICT.search(text)
+    if verdict:
+        found.append((verdict.start(), verdict.group(0).strip()))
+    return min(found)[1] if found else None
+
+
+def run_test(work, name, timeout, logs):
+    """Run one test in a copy and judge its log. A failed run is a kill only when its log
+    shows a failure of the test's own, also when the runner stopped it at a limit."""
     start = time.time()
-    # The runner ends the simulator's whole process group at its own time-out
+    # The runner ends the simulator's whole process group at its own limits
+    environment = dict(os.environ, SIM_FIRST_FAILURE="1")
     returncode = subprocess.run([sys.executable, "dv/run_tests.py", "--only", f"^{re.escape(name)}$",
                                  "--known", "/dev/null", "--build", "build/tests", "--jobs", "1",
                                  "--timeout", str(timeout)],
                                 cwd=work, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
-                                check=False).returncode
+                                env=environment, check=False).returncode
+    seconds = time.time() - start
     log = work / "build" / "tests" / name / "run.log"
-    log_text = log.read_text(errors="replace") if log.exists() else ""
-    if re.search(r"(wall-clock|CPU-time) limit of \d+ s reached", log_text):
-        state = "timeout"
-    elif returncode != 0:
-        state = "failed"
-    else:
-        state = "passed"
-    lines = [line.strip() for line in log_text.splitlines() if line.strip()]
-    return state, time.time() - start, lines[-1] if lines else ""
+    text = log.read_text(errors="replace") if log.exists() else ""
+    if logs:
+        logs.mkdir(parents=True, exist_ok=True)
+        if log.exists():
+            shutil.copy(log, logs / f"{work.name}-{name}.log")
+
+    stop = RUNNER_STOP.search(text)
+    failure = first_failure(text)
+    if returncode == 0:
+        return "passed", seconds, ""
+    if BUILD_FAILED.search(text):
+        return "nobuild", seconds, "the simulator did not build the testbench"
+    if failure:
+        return "failed", seconds, failure + (f", then {stop.group(0)}" if stop else "")
+    if stop:
+        return "stopped", seconds, f"{stop.group(0)} with no failure of the test's own"
+    lines = [line.strip() for line in text.splitlines() if line.strip()]
+    return "error", seconds, f"no failure of the test's own: {lines[-1] if lines else 'empty log'}"
 
 
 def find_line(lines, row):
@@ -110,9 +174,7 @@ def run_mutant(row, tree, build, tests, timeout):
     if error:
         return row, "nobuild", error, 0.0
 
-    # A cycle watchdog in the testbench is a failure of the test, so a kill; only the
-    # time limit of the runner (CPU or wall clock) counts as a time-out
-    state, seconds, note = run_test(work, row["test"], timeout)
+    state, seconds, note = run_test(work, row["test"], timeout, build / "logs")
     state = {"failed": "killed", "passed": "survived"}.get(state, state)
     if state == "killed":
         shutil.rmtree(work, ignore_errors=True)
@@ -127,7 +189,7 @@ def run_unmodified(name, build, tests, timeout):
         return name, "nobuild", error, 0.0
     if name not in tests:
         return name, "passed", "", 0.0
-    state, seconds, note = run_test(work, name, timeout)
+    state, seconds, note = run_test(work, name, timeout, build / "logs")
     return name, state, note, seconds
 
 
@@ -169,14 +231,21 @@ def main():
     shutil.copytree(tree, build / "unmodified")
 
     # The unmodified copy runs every catching test alongside the mutants, and a kill
-    # only counts when that test passed on it
+    # only counts when that test passed on it. Runs start longest test first, and the
+    # unmodified run of a test ahead of its mutants.
+    costs = read_costs(tree / "dv" / "test_times.txt")
+    tasks = [(costs.get(name, DEFAULT_COST), 1, run_unmodified, (name, build, tests, args.timeout))
+             for name in names]
+    tasks.append((0.0, 1, run_unmodified, ("design", build, tests, args.timeout)))
+    tasks += [(costs.get(row["test"], DEFAULT_COST), 0, run_mutant, (row, tree, build, tests, args.timeout))
+              for row in rows]
+    tasks.sort(key=lambda task: task[:2], reverse=True)
+
     start = time.time()
     unmodified = {}
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_unmodified, name, build, tests, args.timeout)
-                   for name in [*names, "design"]]
-        futures += [pool.submit(run_mutant, row, tree, build, tests, args.timeout) for row in rows]
+        futures = [pool.submit(function, *arguments) for _, _, function, arguments in tasks]
         for future in concurrent.futures.as_completed(futures):
             outcome = future.result()
             if isinstance(outcome[0], str):
@@ -192,32 +261,33 @@ def main():
             elif state == "survived" and row["id"] in waivers:
                 state = "waived"
                 note = waivers[row["id"]]
-            results.append((row, state, seconds))
+            results.append((row, state, seconds, note))
             print(f"{state:8} {row['id']} {row['location']} '{row['old']}' -> '{row['new']}' "
                   f"({row['test']}, {seconds:.0f} s) {note}", flush=True)
 
     broken = [name for name in unmodified if unmodified[name] != "passed"]
     if broken:
         print(f"the unmodified tree does not build or pass {' '.join(broken)}, so its kills do not count")
-        results = [(row, "unchecked" if row["test"] in broken and state == "killed" else state, seconds)
-                   for row, state, seconds in results]
+        results = [(row, "unchecked" if row["test"] in broken and state == "killed" else state, seconds, note)
+                   for row, state, seconds, note in results]
     for listing, kind in ((waivers, "waived"), (equivalent, "equivalent")):
         for mutant in sorted(listing):
-            if any(row["id"] == mutant and state != kind for row, state, _ in results):
+            if any(row["id"] == mutant and state != kind for row, state, _, _ in results):
                 print(f"note: {mutant} is listed as {kind} but did not survive")
 
     results.sort(key=lambda result: result[0]["id"])
     if args.results:
         with open(args.results, "w") as out:
-            out.write("id\tresult\tseconds\n")
-            for row, state, seconds in results:
-                out.write(f"{row['id']}\t{state}\t{seconds:.0f}\n")
+            out.write("id\tresult\tseconds\tnote\n")
+            for row, state, seconds, note in results:
+                out.write(f"{row['id']}\t{state}\t{seconds:.0f}\t{note}\n")
 
     # A survivor passes only when it is proved equivalent (make mutants-proofs) or waived.
-    # Any other survivor, a time-out, a row that does not build or lost its line, and a
-    # broken unmodified tree fail the run
+    # Any other survivor, a run stopped by the runner with no failure of the test's own,
+    # a failed run with none, a row that does not build or lost its line, and a broken
+    # unmodified tree fail the run
     counts = {}
-    for _, state, _ in results:
+    for _, state, _, _ in results:
         counts[state] = counts.get(state, 0) + 1
     passed = counts.get("killed", 0) + counts.get("waived", 0) + counts.get("equivalent", 0)
     failed = len(results) - passed + len(broken)
