@@ -9,7 +9,8 @@ MUTANT_JOBS ?= 4
 
 .PHONY: mutants mutants-proofs
 
-# Fails on an unwaived survivor, a time-out, a mutant that does not build, or an
+# Fails on an unwaived survivor, a run that ends with no failure of the test's own
+# (a stop at the runner's limits included), a mutant that does not build, or an
 # unmodified tree that does not build or pass a catching test
 mutants:
 	$(PYTHON) dv/mutants/run.py --tests '$(MUTANT_TESTS)' --jobs $(MUTANT_JOBS) \
