@@ -88,8 +88,8 @@ static const u64 *twiddles(u64 q, u64 psi, int log_n) {
   }
 
   int n = 1 << log_n;
-  u64 *power = malloc(sizeof(u64) * (size_t)n);
-  u64 *w = malloc(sizeof(u64) * (size_t)n);
+  u64 *power = (u64 *)malloc(sizeof(u64) * (size_t)n);
+  u64 *w = (u64 *)malloc(sizeof(u64) * (size_t)n);
   if (!power || !w) {
     fprintf(stderr, "expand_model: out of memory for twiddles\n");
     exit(1);
