@@ -12,7 +12,9 @@ import sys
 import time
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "tools"))
 from draw import mutate  # noqa: E402
+from sim_log import first_report  # noqa: E402
 
 MAX_WAIVERS = 2
 LINT = ["verilator", "--lint-only", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
@@ -22,14 +24,8 @@ RUNNER_STOP = re.compile(r"^(?:wall-clock limit of \d+ s|CPU-time limit of \d+ s
                          re.MULTILINE)
 BUILD_FAILED = re.compile(r"^build of \S+ failed", re.MULTILINE)
 
-# Failures of the test's own: a runtime $error or $fatal and a failed assertion, which
-# the simulators report with their time, and the testbench's own failure line, which
-# its cycle and simulated-time watchdogs print as well. A bracketed tag other than a
-# failed assertion is a check of the simulator's, so it does not count.
-REPORT = re.compile(r"^(?:ERROR|FATAL): (\S+:\d+): (.*)\n\s+Time: (\d+)\s+Scope: (\S+)"
-                    r"|^\[(\d+)\] %(?:Error|Fatal): (\S+:\d+): (.*)", re.MULTILINE)
+# The testbench's own failure line, which its cycle and simulated-time watchdogs print too
 VERDICT = re.compile(r"^(?:TEST FAILED\b|FAIL\b|[\w-]+: FAIL(?:ED)?\b).*", re.MULTILINE)
-ASSERTION = "[ProcAssertFail]"
 
 # Expected CPU seconds of a test with no entry in the runner's times, for the order of runs
 DEFAULT_COST = 60.0
@@ -94,21 +90,10 @@ def lint(work, test=None):
 
 
 def first_failure(text):
-    """The first failure of the test's own in a log, quoted briefly, or None."""
-    found = []
-    for match in REPORT.finditer(text):
-        if match.group(1):
-            where, message, time_stamp, scope = match.group(1, 2, 3, 4)
-        else:
-            time_stamp, where, message = match.group(5, 6, 7)
-            scope = ""
-        if message.startswith(ASSERTION) or message.startswith("Assertion failed"):
-            name = scope.rsplit(".", 1)[-1] if scope else "assertion"
-            message = f"assertion {name} failed"
-        elif message.startswith("["):
-            continue
-        found.append((match.start(), f"{message.strip()} ({where}, time {time_stamp})"))
-        break
+    """The first failure of the test's own in a log, quoted briefly, or None: a runtime
+    $error or $fatal, a failed assertion or the testbench's failure line."""
+    report = first_report(text)
+    found = [report] if report else []
     verdict = VERDICT.search(text)
     if verdict:
         found.append((verdict.start(), verdict.group(0).strip()))
