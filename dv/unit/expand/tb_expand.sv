@@ -169,7 +169,7 @@ module tb_expand #(
   bit uop_failed;
 
   function automatic int pack_operand(operand_t value);
-    return {value.valid, value.last_read, 8'd0, value.region, value.row};
+    return {value.valid, value.last_read, value.region, 24'(value.row)};
   endfunction
 
   always_ff @(posedge clk) begin
