@@ -129,6 +129,7 @@ module snk_dma
   logic                                load_beat_ready;
   logic [  AxiDataW-1:0]               load_beat_data;
   logic                                load_beat_error;
+  logic                                load_error_taken;
   logic [ReadCountW-1:0]               read_bursts;
   logic [ReadCountW-1:0]               load_bursts;
 
@@ -168,6 +169,7 @@ module snk_dma
       .load_beat_ready (load_beat_ready),
       .load_beat_data  (load_beat_data),
       .load_beat_error (load_beat_error),
+      .load_error_taken(load_error_taken),
       .bursts_out      (read_bursts),
       .load_bursts_out (load_bursts),
       .m_axi_arvalid   (m_axi_arvalid),
@@ -311,8 +313,7 @@ module snk_dma
     if (!rst_n) begin
       transfer_error <= '0;
     end else begin
-      transfer_error <= {store_rsp_valid && store_rsp_error,
-                         load_beat_valid && load_beat_ready && load_beat_error};
+      transfer_error <= {store_rsp_valid && store_rsp_error, load_error_taken};
     end
   end
 

@@ -34,6 +34,7 @@ module snk_dma_rd
     input  logic                load_beat_ready,
     output logic [AxiDataW-1:0] load_beat_data,
     output logic                load_beat_error,
+    output logic                load_error_taken,
 
     output logic [CountW-1:0] bursts_out,
     output logic [CountW-1:0] load_bursts_out,
@@ -256,6 +257,11 @@ module snk_dma_rd
   assign rsp_error       = head.error;
   assign load_beat_data  = head.data;
   assign load_beat_error = head.error;
+
+  // An error beat of a load counts from the cycle the port takes it, not from
+  // when the load unit drains it out of the buffer
+  assign load_error_taken = beat_push && m_axi_rresp[1] &&
+      owner_mem[pop_ptr[PtrW-1:0]] == 2'(SourceLoad);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
