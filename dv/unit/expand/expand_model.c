@@ -212,7 +212,7 @@ typedef struct {
 } operand_t;
 
 static operand_t unpack_operand(int word) {
-  operand_t o = {(word >> 31) & 1, (word >> 30) & 1, (word >> 16) & 0x3f, word & 0xffff};
+  operand_t o = {(word >> 31) & 1, (word >> 30) & 1, (word >> 24) & 0x3f, word & 0xffffff};
   return o;
 }
 
