@@ -10,7 +10,7 @@ import sys
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 from draw import mutate  # noqa: E402
-from run import export, read_table, read_waivers  # noqa: E402
+from run import export, find_line, read_table, read_waivers  # noqa: E402
 
 HERE = pathlib.Path(__file__).resolve().parent
 
@@ -24,11 +24,11 @@ def prove(row, tree, build, timeout):
     shutil.copytree(tree, work / "gold")
     shutil.copytree(tree, work / "gate")
 
-    path, number = row["location"].rsplit(":", 1)
+    path, _number = row["location"].rsplit(":", 1)
     target = work / "gate" / path
-    lines = target.read_text().splitlines(keepends=True)
-    index = int(number) - 1
-    result = mutate(lines[index]) if index < len(lines) else None
+    lines = target.read_text().splitlines(keepends=True) if target.exists() else []
+    index = find_line(lines, row)
+    result = mutate(lines[index]) if index is not None else None
     if result is None or result[0] != row["old"] or result[1] != row["new"]:
         return "gone", "line no longer holds the old text"
     lines[index] = result[2]
