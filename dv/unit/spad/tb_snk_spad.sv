@@ -217,7 +217,7 @@ module tb_snk_spad;
 
   task automatic expect_no_stall(int p, string what);
     if (stalls[p] != 0) begin
-      $error("%s: port %0d stalled %0d cycles while alone", what, p, stalls[p]);
+      $error("%s: port %0d stalled %0d cycles", what, p, stalls[p]);
       errors++;
     end
   endtask
@@ -309,6 +309,21 @@ module tb_snk_spad;
     wait_idle();
     expect_no_stall(LanesWr, "permuted write");
     read_all_back(LanesRd);
+
+    // Ports on banks of their own run together without a stall, because a
+    // request waits only for writes queued on another port to its half-banks
+    clear_stalls();
+    for (int unsigned r = 0; r < BANK_ROWS; r++) begin
+      queue[DmaWr].push_back(whole(r, random_row_data()));
+      queue[NttWr].push_back(whole(BANK_ROWS + r, random_row_data()));
+      queue[LanesRd].push_back(whole(2 * BANK_ROWS + r));
+      queue[BconvRd].push_back(whole(3 * BANK_ROWS + r));
+    end
+    wait_idle();
+    expect_no_stall(DmaWr, "write beside other banks' traffic");
+    expect_no_stall(NttWr, "write beside other banks' traffic");
+    expect_no_stall(LanesRd, "read beside other banks' writes");
+    expect_no_stall(BconvRd, "read beside other banks' writes");
 
     // Two requesters on one bank are both served
     cycles = 0;
