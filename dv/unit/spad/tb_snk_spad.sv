@@ -325,6 +325,21 @@ module tb_snk_spad;
     expect_no_stall(LanesRd, "read beside other banks' writes");
     expect_no_stall(BconvRd, "read beside other banks' writes");
 
+    // Writes held by a sleeping bank hold back no read of another bank
+    bank_sleep[2] <= 1'b1;
+    repeat (4) @(posedge clk);
+    for (int unsigned r = 0; r < 4; r++)
+    queue[DmaWr].push_back(whole(2 * BANK_ROWS + r, random_row_data()));
+    repeat (8) @(posedge clk);
+    for (int unsigned r = 0; r < 8; r++) queue[LanesRd].push_back(whole(4 * BANK_ROWS + r));
+    repeat (40) @(posedge clk);
+    if (queue[LanesRd].size() != 0 || expected[LanesRd].size() != 0) begin
+      $error("reads of bank 4 waited for writes held by sleeping bank 2");
+      errors++;
+    end
+    bank_sleep[2] <= 1'b0;
+    wait_idle();
+
     // Two requesters on one bank are both served
     cycles = 0;
     for (int unsigned r = 0; r < BANK_ROWS; r++) begin
