@@ -775,6 +775,60 @@ static int ntt_tool(int inverse) {
   return 0;
 }
 
+/* Centred conversions of stdin cases: "cases", then per case "sources coefficients target",
+   the source primes, their multipliers and each source's coefficients; one line out per case */
+static int bconv_tool(void) {
+  int cases;
+  if (scanf("%d", &cases) != 1 || cases < 1) return 1;
+  for (int c = 0; c < cases; c++) {
+    int nsrc, n;
+    unsigned long long value;
+    if (scanf("%d %d", &nsrc, &n) != 2) return 1;
+    if (nsrc < 1 || nsrc >= SNK_MAX_PRIMES || n < 1 || n > 65536) return 1;
+
+    /* sources at 0 .. nsrc-1, target at nsrc */
+    snk_ctx_t ctx;
+    memset(&ctx, 0, sizeof(ctx));
+    ctx.n = n;
+    ctx.nprimes = nsrc + 1;
+    int idx[SNK_MAX_PRIMES];
+    for (int i = 0; i <= nsrc; i++) {
+      int slot = i == 0 ? nsrc : i - 1;
+      if (scanf("%llu", &value) != 1) return 1;
+      if (value <= (1ull << 35) || value >= (1ull << 36) || !(value & 1)) return 1;
+      ctx.pr[slot].q = value;
+      ctx.pr[slot].mu = (uint64_t)(((u128)1 << 72) / value);
+      idx[slot] = slot;
+    }
+    uint64_t mult[SNK_MAX_PRIMES];
+    for (int i = 0; i < nsrc; i++) {
+      if (scanf("%llu", &value) != 1 || value >= ctx.pr[i].q) return 1;
+      mult[i] = value;
+    }
+
+    uint64_t *coeff = (uint64_t*)malloc(sizeof(uint64_t) * ((size_t)nsrc + 1) * n);
+    const uint64_t *src[SNK_MAX_PRIMES];
+    for (int i = 0; i < nsrc; i++) {
+      uint64_t *limb = coeff + (size_t)i * n;
+      src[i] = limb;
+      for (int k = 0; k < n; k++) {
+        if (scanf("%llu", &value) != 1 || value >= ctx.pr[i].q) {
+          free(coeff);
+          return 1;
+        }
+        limb[k] = value;
+      }
+    }
+    uint64_t *out = coeff + (size_t)nsrc * n;
+    snk_bconv(&ctx, nsrc, idx, src, mult, nsrc, out);
+    for (int k = 0; k < n; k++) {
+      printf("%llu%c", (unsigned long long)out[k], k + 1 < n ? ' ' : '\n');
+    }
+    free(coeff);
+  }
+  return 0;
+}
+
 /* Largest limb count that completes, per build, ring degree and job shape */
 typedef struct {
   const char *name;
@@ -1083,6 +1137,7 @@ static int limits(void) {
 int main(int argc, char **argv) {
   if (argc >= 2 && !strcmp(argv[1], "ntt")) return ntt_tool(0);
   if (argc >= 2 && !strcmp(argv[1], "intt")) return ntt_tool(1);
+  if (argc >= 2 && !strcmp(argv[1], "bconv")) return bconv_tool();
   if (argc >= 2 && !strcmp(argv[1], "primes")) {
     uint64_t q[64];
     int count = argc >= 3 ? atoi(argv[2]) : 16;
@@ -1096,7 +1151,8 @@ int main(int argc, char **argv) {
   }
   if (argc >= 2 && !strcmp(argv[1], "limits")) return limits();
   if (argc >= 2 && strcmp(argv[1], "check")) {
-    fprintf(stderr, "usage: %s [check | accuracy FILE | primes [COUNT] | ntt | intt | limits]\n",
+    fprintf(stderr,
+            "usage: %s [check | accuracy FILE | primes [COUNT] | ntt | intt | bconv | limits]\n",
             argv[0]);
     return 2;
   }
