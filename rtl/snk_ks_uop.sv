@@ -108,14 +108,14 @@ module snk_ks_uop
   logic     [SlotW-1:0] acc_resident_slot;
   logic     [SlotW-1:0] acc_q_slot;
   logic                 acc_buffer;
-  logic     [SlotW-1:0] out_slot;
+  logic     [WsLimbW-1:0] out_slot;
   operand_t             finish_dst;
   operand_t             moddown_operand;
   operand_t             weight_dst;
   operand_t             weight_ring;
   logic                 keep_out;
   operand_t             out_store_ws;
-  logic     [SlotW-1:0] weight_out_slot;
+  logic     [WsLimbW-1:0] weight_out_slot;
   logic                 weight_poly;
 
 
@@ -124,10 +124,11 @@ module snk_ks_uop
   assign acc_buffer = buffer && !cfg.spill;
   assign acc_q_slot = SlotW'({acc_buffer, poly}) * SlotW'(cfg.inner_outputs) +
       SlotW'(output_index);
-  assign out_slot = (SlotW'(output_index) * 2 + SlotW'(poly)) * SlotW'(cfg.num_q) + SlotW'(limb);
+  assign out_slot = (WsLimbW'(output_index) * 2 + WsLimbW'(poly)) * WsLimbW'(cfg.num_q) +
+      WsLimbW'(limb);
   assign keep_out = cfg.rescale && !cfg.spill_out;
   assign finish_dst = keep_out ? operand(
-      RegOut, slot_row(base_row[PoolOut], cfg.log_slot_rows, out_slot), 1'b0
+      RegOut, slot_row(base_row[PoolOut], cfg.log_slot_rows, SlotW'(out_slot)), 1'b0
   ) : operand(
       RegStore + RegionW'(store_select),
       slot_row(
@@ -138,8 +139,8 @@ module snk_ks_uop
 
   // Weights after ModDown, the finished rotations of this limb times W[o][r]
   assign weight_poly = (step == 3'd2) || (step == 3'd4);
-  assign weight_out_slot = (SlotW'(output_index) * 2 + SlotW'(weight_poly)) * SlotW'(cfg.num_q) +
-      SlotW'(limb);
+  assign weight_out_slot = (WsLimbW'(output_index) * 2 + WsLimbW'(weight_poly)) *
+      WsLimbW'(cfg.num_q) + WsLimbW'(limb);
   assign moddown_operand = operand(
       RegModDown,
       slot_row(
@@ -151,7 +152,7 @@ module snk_ks_uop
       state == KsWeight && last_output && index == cfg.rotations - 1'b1 && weight_poly
   );
   assign weight_dst = keep_out ? operand(
-      RegOut, slot_row(base_row[PoolOut], cfg.log_slot_rows, weight_out_slot), 1'b0
+      RegOut, slot_row(base_row[PoolOut], cfg.log_slot_rows, SlotW'(weight_out_slot)), 1'b0
   ) : operand(
       RegStore + RegionW'(weight_poly),
       slot_row(
@@ -210,8 +211,9 @@ module snk_ks_uop
   );
 
   // Spilled limbs in the workspace and their staging slots
-  logic [SlotW-1:0] coef_spill_slot;
-  logic [SlotW-1:0] acc_spill_slot;
+  logic [WsLimbW-1:0] coef_spill_slot;
+  logic [WsLimbW-1:0] acc_spill_first;
+  logic [WsLimbW-1:0] acc_spill_slot;
   operand_t         coef_stage;
   operand_t         acc_stage;
   logic             coef_ws_last;
@@ -219,9 +221,10 @@ module snk_ks_uop
 
   assign stage_last = (state == KsDigit) ? (index == digit_size - 1'b1) :
       (index == cfg.num_special - 1'b1);
-  assign coef_spill_slot = SlotW'(digit_first) + SlotW'(index);
-  assign acc_spill_slot = SlotW'(cfg.num_q) +
-      ((state == KsSpill) ? acc_p_first + SlotW'(limb) : acc_p_first + SlotW'(index));
+  assign coef_spill_slot = WsLimbW'(digit_first) + WsLimbW'(index);
+  assign acc_spill_first = WsLimbW'(cfg.num_q) +
+      (WsLimbW'(output_index) * 2 + WsLimbW'(poly)) * WsLimbW'(cfg.num_special);
+  assign acc_spill_slot = acc_spill_first + ((state == KsSpill) ? WsLimbW'(limb) : WsLimbW'(index));
   assign coef_stage = operand(
       RegCoef, slot_row(base_row[PoolCoef], cfg.log_slot_rows, SlotW'(index)), 1'b0);
   assign acc_stage = operand(
@@ -294,7 +297,7 @@ module snk_ks_uop
           emit.uop.op = DmaOpStore;
           emit.uop.src[0] = ntt_out_read;
           emit.uop.dst[0] = operand(RegWsCoef, base_row[PoolC0], 1'b0);
-          emit.uop.mem_addr = spill_limb_addr(cfg.spill_addr, cfg.log_n, SlotW'(index));
+          emit.uop.mem_addr = spill_limb_addr(cfg.spill_addr, cfg.log_n, WsLimbW'(index));
         end
       end
 

@@ -50,7 +50,7 @@ module snk_rescale
   logic                      last_output;
   logic                      last_limb;
   logic                      last_poly;
-  logic      [    SlotW-1:0] out_first;
+  logic      [  WsLimbW-1:0] out_first;
   logic      [ AxiAddrW-1:0] rescaled_poly_bytes;
   logic      [PrimeIdxW-1:0] prime;
   operand_t                  tmp_operand;
@@ -71,7 +71,7 @@ module snk_rescale
   assign last_output = (output_index == cfg.outputs - 1'b1);
   assign last_limb = (limb == level - 1'b1);
   assign last_poly = last_output && poly;
-  assign out_first = (SlotW'(output_index) * 2 + SlotW'(poly)) * SlotW'(cfg.num_q);
+  assign out_first = (WsLimbW'(output_index) * 2 + WsLimbW'(poly)) * WsLimbW'(cfg.num_q);
   assign rescaled_poly_bytes = cfg.out_poly_bytes - cfg.limb_bytes;
   assign prime = (state == RsCopy || state == RsInverse) ? PrimeIdxW'(level) : PrimeIdxW'(limb);
   assign tmp_operand = operand(
@@ -95,7 +95,8 @@ module snk_rescale
   assign store_step = cfg.spill_out ? step == 3'd4 : step == 3'd3;
   assign out_operand = cfg.spill_out ?
       operand(RegOut, slot_row(base_row[PoolOut], cfg.log_slot_rows, '0), 1'b1) :
-      operand(RegOut, slot_row(base_row[PoolOut], cfg.log_slot_rows, out_first + SlotW'(limb)),
+      operand(RegOut,
+              slot_row(base_row[PoolOut], cfg.log_slot_rows, SlotW'(out_first + WsLimbW'(limb))),
               last_limb && last_poly);
 
   // Micro-op of the current step
@@ -129,14 +130,14 @@ module snk_rescale
         emit.uop.unit = UNIT_LANES;
         emit.uop.op = LOP_COPY;
         emit.uop.src[0] = operand(RegOut, slot_row(base_row[PoolOut], cfg.log_slot_rows,
-                                                   out_first + SlotW'(level)), 1'b0);
+                                                   SlotW'(out_first + WsLimbW'(level))), 1'b0);
         emit.uop.dst[0] = tmp_operand;
         if (cfg.spill_out) begin
           emit.uop.unit = UNIT_DMA_RD;
           emit.uop.op = DmaOpLoad;
           emit.uop.src[0] = operand(RegWsOut, base_row[PoolC0], 1'b0);
           emit.uop.mem_addr = spill_limb_addr(cfg.out_spill_addr, cfg.log_n,
-                                              out_first + SlotW'(level));
+                                              out_first + WsLimbW'(level));
         end
       end
 
@@ -190,7 +191,7 @@ module snk_rescale
           emit.uop.dst[0] = out_operand;
           emit.uop.dst[0].last_read = 1'b0;
           emit.uop.mem_addr = spill_limb_addr(cfg.out_spill_addr, cfg.log_n,
-                                              out_first + SlotW'(limb));
+                                              out_first + WsLimbW'(limb));
         end else if (sub_step) begin
           emit.uop.unit = UNIT_LANES;
           emit.uop.op = LOP_SUBMULC;

@@ -204,7 +204,7 @@ module snk_seq_expand
         spill_addr <= desc[DescWsAddr+:AxiAddrW] + ws_base;
         out_limbs <= (16'(cfg.outputs) * 16'(cfg.num_q)) << 1;
       end
-      out_spill_addr <= spill_limb_addr(spill_addr, cfg.log_n, SlotW'(spill_limbs));
+      out_spill_addr <= spill_limb_addr(spill_addr, cfg.log_n, WsLimbW'(spill_limbs));
       spill_bytes <= ((AxiAddrW'(spill_limbs) + (plan_spill_out ? AxiAddrW'(out_limbs) : '0)) *
           AxiAddrW'(9)) << (cfg.log_n - 1'b1);
     end

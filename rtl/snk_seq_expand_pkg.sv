@@ -5,6 +5,8 @@ package snk_seq_expand_pkg;
   // Loop counts and slot indices
   localparam int unsigned CountW = 7;
   localparam int unsigned SlotW = 11;
+  // Workspace limbs of a spilled call: n + 2*I*k up to 4,128 and 2*O*n outputs up to 4,096
+  localparam int unsigned WsLimbW = 13;
   localparam int unsigned MaxDigits = 4;
   localparam int unsigned MaxRotations = 64;
   localparam int unsigned MaxOutputs = 64;
@@ -179,8 +181,8 @@ package snk_seq_expand_pkg;
   // Limb of a spilled pool in the workspace
   function automatic logic [AxiAddrW-1:0] spill_limb_addr(input logic [AxiAddrW-1:0] base,
                                                           input logic [LogNW-1:0] log_n,
-                                                          input logic [SlotW-1:0] slot);
-    return base + ((AxiAddrW'(slot) * AxiAddrW'(9)) << (log_n - 1'b1));
+                                                          input logic [WsLimbW-1:0] limb);
+    return base + ((AxiAddrW'(limb) * AxiAddrW'(9)) << (log_n - 1'b1));
   endfunction
 
   // Key directory entry as held in the directory RAM
