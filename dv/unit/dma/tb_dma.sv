@@ -133,6 +133,14 @@ module tb_dma;
     errors++;
   endtask
 
+  // The store engine is empty after a reset, so it takes a micro-op in the first cycle after
+  logic rst_n_q = 1'b0;
+  always @(posedge clk) begin
+    rst_n_q <= rst_n;
+    if (rst_n && !rst_n_q && !store_uop.ready)
+      fail("store engine not ready in the first cycle after reset");
+  end
+
   // ---------------------------------------------------------------------------
   // Device memory model: beats keyed by beat address, never reset by rst_n
   // ---------------------------------------------------------------------------
