@@ -130,6 +130,45 @@ the ``[M/s_i]_t``.
 Centring commutes with negation because every prime is odd, so the
 conversion commutes with every automorphism.
 
+Accumulated conversion
+~~~~~~~~~~~~~~~~~~~~~~
+
+This subsection belongs to the design of the streamed placement, which is
+not built yet. The present engine converts all sources of a target in one
+micro-op, and it still ends a call with CAPACITY where the spilled placement
+does not fit. The streamed placement (see the *Microarchitecture* document,
+section "Streamed placement") converts one source limb at a time and keeps a
+partial sum of each target in the scratchpad between micro-ops. The last
+partial sum is the y of step 2, bit for bit, as follows.
+
+Write ``c_i`` for 1 when ``v_i > (s_i - 1)/2`` and 0 otherwise, so that
+``c = c_0 + ... + c_(S-1)``. The term of source i is
+
+``e_i = [ [v_i]_t * [M/s_i]_t - c_i * [M]_t ]_t``
+
+and the partial sums are ``y_0 = 0`` and ``y_(m+1) = [y_m + e_m]_t``.
+Reduction modulo t maps sums and products of integers to sums and products
+modulo t, so
+
+``y_S = [ sum_i ([v_i]_t * [M/s_i]_t - c_i * [M]_t) ]_t = [ sum_i [v_i]_t * [M/s_i]_t - c * [M]_t ]_t = y``.
+
+Each ``y_m`` is a canonical residue in [0, t), as every stored word is, so
+the final reduction of step 2 has nothing left to do and the bits of
+``y_S`` are those of y. The centring term's partial sum after m sources,
+``-(c_0 + ... + c_(m-1)) * [M]_t``, is carried inside ``y_m``, because each
+term folds in its own ``-c_i * [M]_t``, and no count of centred sources is
+kept beside it. The argument holds for any order of the sources and for any
+split of them into micro-ops. A pass that feeds several targets keeps one
+partial sum per target, with that target's constants.
+
+For example, take the toy sources ``s_0 = 7`` and ``s_1 = 11`` (M = 77), the
+target t = 13 and x = 67, the residue of -10. Then ``x_0 = 4``,
+``x_1 = 1``, ``v_0 = 1`` and ``v_1 = 8``, and only ``v_1`` is centred
+(``c_1 = 1``). With ``[M]_t = 12``, ``[M/s_0]_t = 11`` and
+``[M/s_1]_t = 7``, step 2 gives ``[11 + 56 - 12]_13 = 3``. One source at a
+time, ``e_0 = 11``, ``e_1 = [56 - 12]_13 = 5``, ``y_1 = 11`` and
+``y_2 = [11 + 5]_13 = 3``. Both equal -10 modulo 13.
+
 Key switching
 -------------
 
