@@ -809,6 +809,145 @@ On the reduced build a ROTSUM at N = 2^12 with ℓ = 4, k = 3, dnum = 2
 spilled, so it runs spilled and needs ``5 + 2*2*3 = 17`` limbs, 313,344
 bytes, of workspace. With a smaller ws_size it ends with CAPACITY.
 
+Streamed placement
+~~~~~~~~~~~~~~~~~~
+
+This subsection is the design of the streamed placement, which is not built
+yet. The rule in force is the order of the tries above, so the present
+engine ends a call with CAPACITY where the spilled placement does not fit,
+and where the resident one does not fit for a call that is not keyed. When
+the streamed placement is built, the rule of this subsection replaces that
+order.
+
+The streamed placement keeps in the scratchpad only what the current limb of
+the extended basis needs and loads the rest from device memory when its limb
+comes up (see the *Microarchitecture* document, section "Streamed
+placement"). It runs the I accumulators of a call in H groups of at most J
+accumulators, and each group walks every limb again. With the weights
+before ModDown a group is a set of outputs, and with the weights after
+ModDown a set of rotations. Keys and weights pass through a ring of blocks
+of 4096 coefficients, which holds two sets of F_J blocks. F_J is 2*D for a
+keyed call and 0 otherwise, plus J when neither A nor U holds, or plus 1 when
+A holds.
+
+=========================== ==========================
+Pool                        Streamed
+=========================== ==========================
+Temporaries                 1
+Outputs before the rescale  1 if Z
+c0                          1
+c1                          1 unless keyed
+Conversion tables           T if keyed or Z
+Source ring                 2 if keyed
+ModUp partial sum           1 if keyed
+ModDown partial sums        2*J if keyed
+Block ring                  ``⌈2*F_J*4096/N⌉``
+Weight products             2 unless A or U
+Accumulators                2*J
+Store staging               2
+Digits                      D if keyed
+Transform outputs           1
+Rescale staging             1 if Z
+NTT scratch                 1
+=========================== ==========================
+
+A streamed placement adds up, in order: temporaries, outputs, c0, c1,
+tables, source ring, ModUp and ModDown partial sums, block ring, weight
+products, accumulators and store staging. It rounds up to a bank, adds
+digits, transform outputs and rescale staging, rounds up to a bank again and
+adds the NTT scratch. It fits when its total is at most S and F_J is at most
+12.
+
+J_max is the largest J from 1 to I with which the streamed placement fits.
+The call runs in ``H = ⌈I/J_max⌉`` groups of ``J = ⌈I/H⌉`` accumulators,
+and the last group takes those that are left. For example, I = 8 and
+J_max = 3 give H = 3 groups of 3, 3 and 2.
+
+With J = 1 every call within the ranges of the descriptor and the context
+fits, as the largest streamed placement at J = 1 shows:
+
+======= ===== ===== ====================
+Build   N     S     Largest at J = 1
+======= ===== ===== ====================
+full    2^12  512   49
+full    2^13  256   41
+full    2^14  128   27
+full    2^15  64    25
+full    2^16  32    24
+reduced 2^12  64    49
+======= ===== ===== ====================
+
+Order of the tries with the streamed placement
+""""""""""""""""""""""""""""""""""""""""""""""
+
+1. If ``F <= 12``, the resident placement is tried. If it fits, the call
+   runs with no workspace.
+2. Otherwise, if the call is keyed and ``F <= 12``, the spilled placement is
+   tried, and again with the outputs spilled when Z holds. If one fits, the
+   call runs with it and needs the spilled limbs of step 5 above.
+3. Otherwise the streamed placement is tried. If it does not fit with J = 1,
+   which cannot happen on the full build or on the reduced build at
+   N = 2^12, the call ends with CAPACITY.
+4. The call ends with CAPACITY when its workspace limbs, at N*9/2 bytes a
+   limb, take more than the workspace left to it. Otherwise it runs.
+
+The checks keep their place after the rest of the call's setup, as above.
+
+A streamed call needs these workspace limbs:
+
+=================================== ============================================
+Limbs                               When
+=================================== ============================================
+``n + 2*J*k``                       the call is keyed
+``2*O*n``                           Z holds, or A holds and H > 1
+``D*k + (D-1)*n``                   the call is keyed and H > 1
+``2*n``                             the call copies its input
+=================================== ============================================
+
+A streamed call copies its input when the bytes of some output meet those
+of the input, unless H = 1 and the only output that meets the input starts
+at the input's address. Output o spans the size of a ciphertext at the
+output level from ``ct_out + o*out_stride``, and the input spans its own
+size from ct_in. The calls of a CONV job read their inputs from ct_in or
+the workspace and write to the workspace or ct_out, so they copy only when
+software places those objects so that they meet.
+
+Workspace of a job
+""""""""""""""""""
+
+Write W for the workspace limbs of a call, 0 when it runs resident. A
+ROTSUM job needs ``W * N*9/2`` bytes for its one call. A CONV job needs
+``(G + 4) * E`` bytes for the layer and, beyond that, the largest
+``W * N*9/2`` of its calls, because the calls run one after another. With the
+streamed placement in the order of the tries, CAPACITY comes only from a
+ws_size below this figure, or from G or m above 64 in a CONV job.
+
+Examples with the streamed placement
+""""""""""""""""""""""""""""""""""""
+
+The reduced-build ROTSUM of the examples above (ℓ = 31, k = 12, dnum 3,
+R = 3, O = 2, RESCALE), which the present engine ends with CAPACITY, has
+F_J = 6 + J. The streamed placement takes 41 slots with J = 1 and 49 with
+J = 2, so J_max = 2, H = 1 and J = 2. The call needs
+``32 + 2*2*12 + 2*2*32 = 208`` limbs, 3,833,856 bytes, of workspace.
+
+On the full build at N = 2^16, a ROTSUM with ℓ = 31, k = 12, dnum 3, R = 8
+keyed rotations, O = 8, out_stride equal to the ciphertext size and ct_out
+equal to ct_in has I = 8, D = 3 and T = 1. The streamed placement takes 29
+slots with J = 3 and 33 with J = 4, so J_max = 3 and the call runs in H = 3
+groups of 3, 3 and 2 outputs. Output 0 meets the input and H > 1, so the call
+copies its input. It needs ``32 + 72 + (36 + 64) + 64 = 268`` limbs,
+79,036,416 bytes. With O = 2 instead, J_max = 2 and H = 1, and the only
+output that meets the input starts at its address, so the call makes no copy
+and needs ``32 + 2*2*12 = 80`` limbs.
+
+A standard CONV on the full build at N = 2^16 from 32x32x32 to 32x32x32
+with kernel 3, stride 1, gap 1, input level 31, k = 12 and dnum 3 has
+p = 1, G = 32 and m = 1. Its largest call is the kernel call (R = 9,
+O = 32, so A holds and I = 9), with J_max = 4, H = 3 and J = 3, which needs
+``32 + 72 + 2048 + 100 = 2252`` limbs. The job needs
+``36 * 18,874,432 + 2252 * 294,912 = 1,343,621,376`` bytes of workspace.
+
 Errors
 ------
 
