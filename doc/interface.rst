@@ -842,7 +842,7 @@ Source ring                 2 if keyed
 ModUp partial sum           1 if keyed
 ModDown partial sums        2*J if keyed
 Block ring                  ``⌈2*F_J*4096/N⌉``
-Weight products             2 unless A or U
+Weight products             2 unless A or U, 4 at N = 2^12
 Accumulators                2*J
 Store staging               2
 Digits                      D if keyed
