@@ -294,6 +294,482 @@ The table packing is judged on the word counts of the conversion directory
 as they are read, not on the table rows, so no entry of an earlier job can
 change the decision.
 
+Streamed placement
+------------------
+
+This section is the design of the streamed placement, a third way to place a
+call, and none of it is built yet. The present engine still ends a call with
+CAPACITY where the spilled placement does not fit. The interface document
+(section "Capacity") gives the rule in force and the one that replaces it
+once the streamed placement is built.
+
+The resident and spilled placements keep c0, c1 and a key ring of whole limbs
+in the scratchpad. At N = 2^16 the full build has 32 slots, so a call fits
+only with two limbs, and a ciphertext of 32 limbs alone would take twice the
+scratchpad. The streamed placement keeps whole slots only for what one limb
+of the extended basis needs at one time: the operands, result and scratch of
+a transform, what the lanes read through the automorphism (the digits of the
+current limb and c0 of the current Q limb), and the accumulators of the
+current limb. Everything else stays in device memory. It is loaded when its
+limb comes up, or stored as soon as it is made. The plan tries the streamed
+placement last, after the resident one and, for a keyed call, the spilled
+one, so a call that fits today keeps its plan and its cycle counts. A call
+without keys gets a streamed form as well.
+
+The limb loop itself is that of release 1.0, with the special limbs first
+and the same lane micro-ops. Three things change. The base converter takes
+the sources of a conversion one limb at a time, keys and weights arrive
+through a ring of blocks instead of limb slots, and a call with many
+accumulators runs them in groups, each of which walks every limb again.
+
+.. list-table:: Changes by unit
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Unit
+     - Change
+   * - Expander
+     - The streamed limb loop, groups, the input copy and the workspace
+       pools in the key-switch and rescale sub-expanders. The setup compares
+       the output addresses with the input. The plan walks the streamed
+       placement.
+   * - Dispatcher and scoreboard
+     - 128 regions instead of 64. The bank footprint of a block operand and
+       of an accumulating conversion's source.
+   * - Modular lanes
+     - A block operand is read at its own row.
+   * - Base converter
+     - The accumulating operation.
+   * - Mover, NTT unit, scratchpad, automorphism unit, power controller
+     - None.
+
+Pools
+~~~~~
+
+Here J is the number of accumulators of a group, T_d the number of ModDown
+targets of a pass and F_J the number of blocks in one set of the ring (2·D
+keys for a keyed call, plus J weights before ModDown unless the weights are
+units, or 1 weight after ModDown).
+The interface document gives the exact sizes and the walk that places them.
+
+.. list-table:: Scratchpad pools of a streamed call
+   :header-rows: 1
+   :widths: 24 18 22 36
+
+   * - Pool
+     - Slots
+     - Region
+     - Contents
+   * - Temporaries
+     - 1
+     - RegTmp
+     - c1 or an accumulator times its hat inverse, before its inverse
+       transform
+   * - Outputs before the rescale
+     - 1 with RESCALE
+     - RegOut
+     - One output limb loaded back for the rescale
+   * - c0
+     - 1
+     - RegC0
+     - c0 of the current Q limb
+   * - c1
+     - 1 without keys
+     - RegC1
+     - c1 of the current Q limb
+   * - Conversion tables
+     - T
+     - RegTable, RegRescaleTable
+     - As in release 1.0
+   * - Source ring
+     - 2
+     - RegSource, RegSource + 1
+     - One source limb of a conversion each
+   * - ModUp partial sum
+     - 1
+     - RegPartialUp
+     - The digit limb being converted
+   * - ModDown partial sums
+     - 2·J·T_d
+     - RegPartialDown
+     - Special part of each accumulator, converted to the next T_d Q primes
+   * - Block ring
+     - ⌈2·F_J·4096/N⌉
+     - RegRing + set·12 + entry
+     - Key and weight blocks, two sets
+   * - Weight products
+     - 2, or 4 at 2^12, with weights before ModDown
+     - RegTemp + {set, poly}
+     - Chain result of a block before its weight
+   * - Accumulators
+     - 2·J
+     - RegAccQ + poly
+     - The group's accumulators of the current limb, special or Q
+   * - Store staging
+     - 2
+     - RegStore + poly
+     - A finished limb on its way out, or an output being weighted
+   * - Digits
+     - D, or 2·D with the second buffer
+     - RegDigit + {buffer, digit}
+     - Digit limbs of the current position, and of the next
+   * - Transform outputs
+     - 1
+     - RegNttOut
+     - An inverse transform's result, or a ModDown partial sum transformed
+   * - Rescale staging
+     - 1 with RESCALE
+     - RegRcoef
+     - Last limb of an output in coefficient form
+   * - NTT scratch
+     - 1
+     - RegScratch
+     -
+
+The walk keeps the three bank groups of the resident plan. The first group
+holds the NTT sources (temporaries and both partial-sum pools) together with
+every pool that no transform touches. The second holds the NTT destinations
+(digits, transform outputs and rescale staging), and the NTT scratch comes
+last in a group of its own. Pools never share slots, even when their
+lifetimes do not overlap, because the scoreboard orders regions and not rows.
+
+The weight products keep the four regions of release 1.0 in two slots, one
+a polynomial. The two sets of the ring alternate by block, and a limb of two
+or more blocks has an even number of them, so set 0 always works on even
+blocks and set 1 on odd ones, in different rows of the same slot. At 2^12 a
+limb is one block, both sets would use the same rows, and the weight products
+keep four slots as in release 1.0.
+
+The special and Q accumulators are one pool with one pair of regions,
+because only one limb is rotated at a time. A special limb's accumulators
+leave for the workspace as soon as its rotations are done, and a Q limb's are
+finished in place.
+
+Block ring
+~~~~~~~~~~
+
+The key ring of release 1.0 gives each entry a whole slot and loads block b
+of a key into the rows of block b of that slot. Two sets of 9 entries (dnum
+4 and one weight) would take 18 of the 32 slots at 2^16. The streamed
+placement packs the ring by block instead. An entry is one block of 4096
+coefficients (4096/LANES rows), so at 2^16 a slot holds 16 entries and the
+two sets take 2 slots. At 2^12 a block is a whole slot, and the block ring is
+the limb ring of release 1.0.
+
+A lane micro-op still covers one block. It reads the digit and c0 through the
+automorphism, which maps rows across the whole limb, and reads and writes
+its accumulator at the block's own rows (``first_row``). Only the key or
+weight must be read at the ring entry's row. We add one bit to
+``operand_t``, ``block``, which marks an operand as one block at its row.
+
+* The lanes add no first row to a block operand. Only src[1] of a lane
+  micro-op (the key of the chain, the weight elsewhere) is ever one.
+* The dispatcher takes the bank footprint of a block operand as
+  ``num_rows`` rows from its row, not as a limb, so a ring entry does not
+  keep the banks of the next pool awake.
+* The mover is unchanged. Its ring loads name the entry's row with a first
+  row of 0 and ``num_rows`` of one block, and mark the destination as a block
+  operand for the footprint.
+
+Regions
+~~~~~~~
+
+The other placements use all 64 region ids, so the region field of
+``operand_t`` grows from six to seven bits and the scoreboard keeps 128
+regions. Each region costs four 6-bit counts, a live bit and a footprint of
+BANKS bits, about 5,700 flops more at 64 banks. The issue check then selects
+counts among 128 regions instead of 64, and the dispatcher's timing must be
+checked again. The streamed placement takes six new ids and uses the others
+with their release-1.0 meaning.
+
+========== ================= ==========================================
+Id         Name              Pool
+========== ================= ==========================================
+64, 65     RegSource         Source ring, one id a slot
+66         RegPartialUp      ModUp partial sum
+67         RegPartialDown    ModDown partial sums
+68         RegWsDigit        Parked digits in the workspace
+69         RegWsCopy         Input copy in the workspace
+========== ================= ==========================================
+
+The pool index of the plan grows to five bits for the three new scratchpad
+pools.
+
+Accumulating conversion
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The converting operation of release 1.0 reads all S sources of a target row
+by row from consecutive slots, which would need up to 32 source slots. The
+base converter gains a second operation, ``BconvOpAccumulate``, that adds one
+source limb into a partial sum of the target held in the scratchpad.
+
+.. list-table:: Fields of an accumulating conversion
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Use
+   * - op
+     - ``BconvOpAccumulate`` (1)
+   * - prime
+     - Target prime t
+   * - count
+     - S, the sources of the table, so the moduli and the target's group
+       load as in a conversion
+   * - imm[15:0]
+     - Word offset of the target's group in the table, ``S + target*(S+1)``
+   * - imm[20:16]
+     - Source index i
+   * - src[0]
+     - The source limb, one limb in a source ring slot
+   * - src[1]
+     - The conversion table
+   * - src[2]
+     - The partial sum. Not valid for the first source of a conversion
+   * - dst[0]
+     - The partial sum, the same slot as src[2]
+   * - first_row, num_rows
+     - The rows converted, a whole limb in every use
+
+The group offset stays below 2,112, so the converter takes it from imm[15:0]
+in both operations. For each output row the converter reads the partial-sum
+row and then the source row. The partial sum enters the pipeline as a term
+with multiplier 1 and no centring addend, so the modular accumulator adds
+the two rows as it adds two sources today, and the row is written back over
+the partial sum. The source's term uses the constants of source i (its
+half-modulus and ``[M/s_i]_t``) and folds its centring term
+``-c_i·[M]_t`` into its product, as in the converting operation. The partial
+sum therefore carries the centring term's partial sum inside it, and no
+count of centred sources is kept. The arithmetic specification (section
+"Accumulated conversion") shows that the last partial sum holds the bits of
+the centred conversion. Without a valid src[2] the micro-op converts source
+i alone.
+
+An accumulating conversion makes two row reads for each row, so a 2^16 limb
+takes the converter about 2,048 cycles for each source and target, while the
+mover needs 4,608 cycles to load the source. The dispatcher widens src[0] of
+a converting micro-op to ``count`` limbs for its footprint. It must not do so
+for an accumulating one.
+
+Targets per pass
+~~~~~~~~~~~~~~~~
+
+A pass is one walk over the sources of a conversion, each loaded once into
+the source ring. A pass can feed several targets, with one accumulating
+micro-op for each source and target, and each target has its own partial
+sum and its own group of the table.
+
+ModDown passes take T_d targets. Their sources are the k special limbs of
+one accumulator polynomial, which sit in coefficient form in the workspace
+once the special limbs are done. At the first Q limb of each run of T_d Q
+limbs, a pass converts the special part of every accumulator and polynomial
+to the T_d primes of the run. The finish of each Q limb then transforms its
+own partial sum. A run of T_d Q limbs thus loads the k sources of each
+accumulator polynomial once rather than T_d times.
+
+ModUp passes take one target in every case, so a digit limb is made just
+before its position, as in release 1.0. A pass over digit d's sources for T
+positions would have to hold digit d of each until its rotations, which
+takes T buffers of D digit slots, and the digit regions provide two buffers.
+
+The plan first finds J (next section). It then spends the slots that are
+left in a fixed order: a second ModDown target (2·J slots), the digits'
+second buffer (D slots), and then further ModDown targets of 2·J slots each,
+up to n. The second buffer lets the converter and the NTT unit make the
+digits of the next position while the current one streams its keys. None of
+this changes a bit of the result or the workspace. The plan walks once for
+each J and each extra it tries, under 2,000 cycles in all.
+
+Groups
+~~~~~~
+
+The accumulators of the current limb take 2·J slots and the ModDown partial
+sums 2·J·T_d, and with the weights before ModDown one ring set holds J
+weight blocks besides the 2·D keys. A call with many accumulators may
+therefore not fit at once. The plan walks the streamed placement with J = 1,
+2 and so on up to I, with one digit buffer and one ModDown target, and keeps
+the largest J_max that fits. The call then runs in ``H = ⌈I/J_max⌉`` groups
+of ``J = ⌈I/H⌉`` accumulators, the last group taking what is left. Balanced
+groups leave slots for the extras above. For example, I = 9 with J_max = 4
+gives three groups of 3 rather than 4, 4 and 1.
+
+Each group runs the whole limb loop for its accumulators. With the weights
+before ModDown the accumulators are outputs, so every group streams the keys
+of every rotation and finishes its own outputs. With the weights after
+ModDown they are rotations, so a group streams only its rotations' keys and
+adds their share to every output (next section). Sums modulo a prime do not
+depend on how the terms are split, so groups change no bit of the result.
+
+Every group needs the digits of every position. Group 0 makes them and, when
+H > 1, stores each digit to a workspace pool once its transform is done.
+Later groups load the parked digits instead of converting again. A
+recomputed digit limb costs a transform and, with one target per pass, a
+load of every source of its digit, while a parked one costs one load, so we
+always park. Group 0 also makes the c1 coefficient limbs, which later groups
+no longer read. Every group loads c0 and c1 of each Q limb again, from the
+input or from its copy.
+
+Weights after ModDown
+~~~~~~~~~~~~~~~~~~~~~
+
+With O > R the accumulators are the R rotations, and output o sums the
+weighted results of all of them, ``acc_o = sum_r W_(o,r)·C_r``. A group
+holds only its own rotations, so it can add only their share to each output,
+and an output written per group would keep only the last group's share.
+The outputs are therefore partial sums in the outputs pool of the workspace.
+
+At each Q limb the group first finishes its rotations, and the lanes write
+each ModDown result C_r in place over its accumulator, so the streamed
+placement needs no ModDown results pool. The group then walks the O outputs.
+For each output and polynomial, a group after the first loads the partial
+sum into a store staging slot. The lanes add ``W_(o,r)·C_r`` for each of the
+group's rotations, block by block with the weight blocks in the ring, and
+the mover stores the limb back to the pool. The last group stores it to the
+output instead, or to the pool again when the call rescales, where the
+rescale step finds it. The outputs that wait for the rescale take the limbs
+and the region (RegWsOut) of the partial sums, so the region orders the last
+group's store of each limb after its load of the partial sum.
+
+Input copy
+~~~~~~~~~~
+
+Release 1.0 loads all of c0 and c1 before it writes any output limb, so an
+output may overlap the input. A streamed call loads c0[j] and c1[j] only at
+Q limb j, and every group loads them again. An output written over the input
+would then feed a later group, or a later limb of the same group, the output
+in place of the input. The call therefore copies c0 and c1 to a workspace
+pool during the prep of group 0, and reads only the copy afterwards,
+whenever the bytes of an output meet those of the input. The setup finds
+this by comparing the byte range of each output with that of the input, one
+output a cycle.
+
+We leave out the copy when H = 1 and the only output that meets the input
+starts at the input's address. Limb j of that output lies where limb j of
+the input lies, and it is stored only after the rotations of limb j have read
+c0[j] and c1[j], so every input limb is read before it is overwritten. With
+RESCALE the output's limbs move by one, but the rescale step runs after the
+limb loop has read all of the input. The channel sums of a layer run in place
+this way and make no copy. The copy costs n loads (c0), 2·n stores and 2·n
+limbs of workspace.
+
+Workspace pools
+~~~~~~~~~~~~~~~
+
+.. list-table:: Workspace pools of a streamed call
+   :header-rows: 1
+   :widths: 22 18 14 23 23
+
+   * - Pool
+     - Limbs
+     - Region
+     - Stored
+     - Loaded
+   * - c1 in coefficient form
+     - n
+     - RegWsCoef
+     - Prep of group 0
+     - ModUp passes of group 0
+   * - Special accumulators
+     - 2·J·k
+     - RegWsAccP
+     - After each special limb
+     - ModDown passes of the same group
+   * - Outputs
+     - 2·O·n
+     - RegWsOut
+     - Finish with RESCALE, or weighting with H > 1
+     - Weighting of the next group, rescale
+   * - Parked digits
+     - D·k + (D−1)·n
+     - RegWsDigit
+     - Group 0, after each digit transform
+     - Groups 1 to H − 1
+   * - Input copy
+     - 2·n
+     - RegWsCopy
+     - Prep of group 0
+     - Every Q limb of every group
+
+The pools lie back to back in the order of the table from the address that
+release 1.0 uses for spilled limbs. Each pool is a scoreboard region of its
+own, named as destination by its stores and as source by its loads, and the
+mover retires a store only after its last write response. A load from a pool
+therefore waits for every earlier store to it, and a store waits for every
+earlier load, which is the rule of the design review for spilled limbs. The
+rings cannot give this order, because a limb is loaded back into another
+slot than the one it was stored from. Groups reuse the special accumulator
+pool, and its region makes the stores of group g + 1 wait for the last
+ModDown loads of group g. As with the other workspace extents, each of these
+operands carries the row of the c0 slot, which the call keeps awake anyway.
+
+Because the coefficient pool is one region, the first ModUp pass waits for
+the whole prep, about 32 inverse transforms at 32 limbs, even though its
+first digit needs only some of them.
+
+Micro-op order
+~~~~~~~~~~~~~~
+
+A keyed call first loads its conversion tables. Group 0 then runs the prep,
+for each Q limb i:
+
+1. The mover loads c1[i] into a source ring slot and, with a copy, stores
+   that slot to the input copy.
+2. The lanes multiply it by its digit hat inverse into the temporary.
+3. The NTT unit takes the temporary to coefficient form in the transform
+   output.
+4. The mover stores the transform output to the c1 coefficient pool.
+
+With a copy the prep then loads each c0[i] into the source ring and stores
+it to the copy. Each group then walks the positions of the extended basis,
+special limbs first, and does this for position p:
+
+1. Digits. For each digit d that does not own p, group 0 loads the
+   coefficient limbs of d one after another into the source ring and runs an
+   accumulating conversion on each into the ModUp partial sum. The NTT unit
+   transforms the partial sum into digit d of p's buffer and, with H > 1, the
+   mover stores the digit to the parked pool. A later group loads the parked
+   digit instead. With a second digit buffer this runs while position p − 1
+   streams, and otherwise after it.
+2. Inputs of a Q limb. The mover loads c0[p] into the c0 slot and c1[p] into
+   the slot of the digit that owns p, from the input or from the copy.
+3. ModDown pass. At the first Q limb of each run of T_d, for each
+   accumulator with a special part and each polynomial, the mover loads its
+   k special coefficient limbs into the source ring, and the converter adds
+   each into the T_d partial sums of the run.
+4. Rotations. For each rotation of the group and each block, the mover loads
+   the 2·D key blocks and the weight blocks of the group into one set of the
+   block ring, and the lanes form the chain, the c0 term and the
+   accumulation as in release 1.0. At a special limb a rotation by 0 adds
+   nothing.
+5. End of a special limb. For each accumulator polynomial the lanes multiply
+   by the special hat inverse into the temporary, the NTT unit takes it to
+   coefficient form, and the mover stores it to the special accumulator
+   pool.
+6. End of a Q limb. For each accumulator polynomial the NTT unit transforms
+   its ModDown partial sum into the transform output, and the lanes form
+   ``(acc − out)·P^-1`` into store staging, or in place with the weights
+   after ModDown. With the weights before ModDown the mover stores the limb
+   to the output, or to the outputs pool when the call rescales. With the
+   weights after ModDown the group then weights its rotations into every
+   output.
+
+With RESCALE the rescale step of release 1.0 with spilled outputs follows
+the last group.
+
+A call whose rotations are all by 0 (the placement of a layer with one copy,
+a group's rescale call, a 1x1 kernel, the final rescale) has no special
+limbs, digits, keys, conversions or special accumulators. Each group walks
+the Q limbs only. At limb j the mover loads c0[j] and c1[j] into their slots,
+from the input or the copy, and for each rotation and block it loads the
+group's weight blocks into the ring. The lanes scale by the weights and
+``[P]_(q_j)`` into the accumulators as in release 1.0. The finish multiplies
+by ``P^-1`` and stores, or weights the result into the outputs when the
+weights come after ModDown, and the rescale step follows as above.
+
+A flush needs nothing new, because a streamed call is made of the same kinds
+of micro-op. The converter runs an accumulating conversion to its end, as it
+does a converting one.
+
 Flush
 -----
 
