@@ -770,6 +770,191 @@ A flush needs nothing new, because a streamed call is made of the same kinds
 of micro-op. The converter runs an accumulating conversion to its end, as it
 does a converting one.
 
+Budget
+~~~~~~
+
+The most slots at J = 1 are needed on the full build at N = 2^16 by a keyed
+call with dnum 4 (D = 4), weights before ModDown and RESCALE. Its streamed
+placement is below, first with one digit buffer and one ModDown target, and
+then with the extras that fit.
+
+============================= ========= ==============
+Pool                          Slots     With extras
+============================= ========= ==============
+Temporaries                   1         1
+Outputs before the rescale    1         1
+c0                            1         1
+Conversion tables             1         1
+Source ring                   2         2
+ModUp partial sum             1         1
+ModDown partial sums          2         6 (T_d = 3)
+Block ring (2 × 9 blocks)     2         2
+Weight products               2         2
+Accumulators                  2         2
+Store staging                 2         2
+Digits                        4         8
+Transform outputs             1         1
+Rescale staging               1         1
+NTT scratch                   1         1
+Total                         24        32
+============================= ========= ==============
+
+The extras come in their order: a second ModDown target (26), the digits'
+second buffer (30) and a third target (32). The digits therefore keep their
+second buffer in the worst legal case.
+
+The table below counts a rotation sum at N = 2^16 with n = 32, k = 12, R = 8
+keyed rotations and O = 1, weights before ModDown, in two forms: dnum 3
+without RESCALE (J = 1, H = 1, two digit buffers, T_d = 5, 31 slots), and
+dnum 4 with RESCALE (T_d = 3, 32 slots). A 2^16 limb is 4,608 beats. The
+ModUp passes load ``k·n + n² − sum_d |d|²`` source limbs, because a special
+limb converts every digit and Q limb j converts every digit but its own.
+
+======================================= ================ ================
+Item                                    dnum 3           dnum 4, RESCALE
+======================================= ================ ================
+Key limbs, ``R·(k+n)·2·D``              2,112            2,816
+Weight limbs, ``R·(k+n)``               352              352
+ModUp source limbs                      1,066            1,152
+ModDown source limbs, ``2·⌈n/T_d⌉·k``   168              264
+c1 for the prep, c0 and c1 of Q limbs   96               96
+Outputs loaded for the rescale          0                64
+Limbs read                              3,794            4,744
+Beats read                              17.48 M          21.86 M
+Limbs written                           120              182
+Transforms of about 16,700 cycles       220, 3.67 M      328, 5.48 M
+Converter row reads                     3.59 M           3.78 M
+Lanes row reads                         about 8.6 M      about 10.9 M
+======================================= ================ ================
+
+The limbs written are the c1 coefficient limbs, the special accumulators and
+the outputs (and, with RESCALE, the rescaled outputs). The transforms are 32
+for the prep, ``k·D + n·(D−1)`` digits, 24 special accumulators, 64 ModDown
+terms and, with RESCALE, 64 for the rescale. The lanes read each operand row
+of a micro-op once for every output row, about 24 reads a row for each
+rotation and Q limb at dnum 3 and 30 at dnum 4. Every unit's work is well
+under the mover's time, so both runs are bound by memory. The aim of read
+data on at least 80% of cycles allows about 21.9 M and 27.3 M cycles.
+
+Worked cases
+~~~~~~~~~~~~
+
+These cases came out of the review of the streamed placement. Each is
+worked through the design above, on the full build at N = 2^16 (S = 32,
+b = 1, 16 blocks a slot).
+
+**Few limbs.** A ROTSUM with n = 3, dnum 1, k = 3, R = 1 keyed rotation and
+O = 1 needs 39 slots resident and 34 spilled, so the present engine ends it
+with CAPACITY. Streamed, with D = 1 and F_J = 3, the first group takes
+1 + 1 + 1 + 2 + 1 + 2 + 1 + 2 + 2 + 2 = 15 slots (temporaries, c0, tables,
+source ring, both partial sums, block ring, weight products, accumulators,
+store staging), the second 2 and the scratch 1, 18 in all. The extras add a
+second and a third ModDown target and the second digit buffer, so the call
+takes 23 slots with T_d = n = 3, and needs ``3 + 2·1·3 = 9`` limbs (2,654,208
+bytes) of workspace. At 32 limbs (k = 12, dnum 3, R = 8) the same call is the
+31-slot run of the budget and needs 56 limbs.
+
+**Calls without keys.** A standard CONV from 32x32x32 to 32x32x32 with
+kernel 3, stride 1, gap 1, level 31, k = 12 and dnum 3 has one copy (p = 1),
+so G = 32 and m = 1. The placement of group 0 is a rotation by 0, and the
+layer ends with a rescale call, also a rotation by 0. Today the kernel call
+already ends the job with CAPACITY, and a streamed form for keyed calls alone
+would still stop it at the placement of group 0, because the rule for a call
+without keys ends it when the resident placement does not fit. Streamed,
+every call fits:
+
+.. list-table:: Calls of the layer
+   :header-rows: 1
+   :widths: 34 12 12 12 14 16
+
+   * - Call
+     - Resident
+     - Spilled
+     - Streamed
+     - J, H
+     - Workspace limbs
+   * - Kernel (R = 9, O = 32, weights after ModDown)
+     - 392
+     - 155
+     - 32
+     - 3, 3
+     - 2,252
+   * - Channel sum (R = 2, unit weights), four a group
+     - 150
+     - 115
+     - 31
+     - 1, 1
+     - 56
+   * - Last channel sum of a group, with RESCALE
+     - 215
+     - 180, 117
+     - 31
+     - 1, 1
+     - 120
+   * - Placement of group 0 (rotation by 0)
+     - 153
+     - not tried
+     - 12
+     - 1, 1
+     - 0
+   * - Placement of groups 1 to 31 (n = 31)
+     - 153
+     - 119
+     - 31
+     - 1, 1
+     - 55
+   * - Final rescale (rotation by 0, n = 31)
+     - 210
+     - not tried
+     - 12
+     - 1, 1
+     - 62
+
+The placement of group 0 takes c0, c1, one ring slot for the mask blocks,
+the weight products, the accumulators and the store staging, with the
+temporaries, one transform output and the scratch, 12 slots. The job needs
+``36·18,874,432 + 2,252·294,912 = 1,343,621,376`` bytes of workspace.
+
+**Weights after ModDown in groups.** The kernel call of that layer has
+I = 9 rotations against 32 outputs. J = 4 fits and J = 5 does not, so the
+call runs in three groups of rotations (0 to 2, 3 to 5 and 6 to 8), and the
+26 slots of J = 3 leave room for a second ModDown target but not for the
+second digit buffer. At each Q limb group 0 finishes rotations 0 to 2 and
+stores, for each of the 32 outputs and both polynomials, the sum of their
+three weighted terms to the outputs pool. Group 1 loads each of these 2,048
+limbs, adds the terms of rotations 3 to 5 and stores it back, and group 2
+loads it, adds rotations 6 to 8 and stores it to the output, the layer's
+kernel extent of that group. Writing the outputs per group would have kept
+only rotations 6 to 8. The partial sums move 8,192 limbs (37.7 M beats)
+beyond the final store, against 9,216 limbs (42.5 M beats) of weights, and
+the pool is 2,048 limbs of the call's 2,252.
+
+**An output over the input.** A ROTSUM with n = 32, k = 12, dnum 3, R = 8,
+O = 8 and ct_out equal to ct_in fits with J = 3 (29 slots) but not J = 4
+(33), so it runs in groups of outputs 0 to 2, 3 to 5 and 6 to 7. Without a
+copy, group 0 would store output 0's Q limb j over c0[j] and c1[j], and
+group 1 would load output 0 as its input at limb j. Output 0 meets the input
+and H = 3, so the prep copies c0 and c1 (32 more loads and 64 stores) and
+every group reads the copy. The call needs 268 limbs of workspace. With
+O = 2 the call fits in one group (J = 2, 31 slots with T_d = 2). Only output
+0 meets the input, at its own address, so it makes no copy, and each of its
+limbs is stored after the rotations of that limb have read the input.
+
+**Worst legal case.** The budget above works it. Its base placement takes 24
+of the 32 slots, and the extras bring it to 32 with both digit buffers.
+
+**A store and the load that reads it back.** With k = 12 and J = 1, the
+special limbs store 24 accumulator limbs to the special accumulator pool,
+the last two just before Q limb 0. The first ModDown pass at Q limb 0 then
+loads the 12 limbs of polynomial 0, the last of which special limb 11 has
+just stored. The loads go into source ring slots, whose regions order them
+only against the converter, and AXI does not order a read after a write, so
+the load could be issued while the store's bursts are still in flight and
+return the stale limb. The loads name RegWsAccP as source and the stores
+name it as destination, so the first load issues only when all 24 stores
+have their last write response. The same rule holds for the coefficient pool, the
+parked digits, the outputs pool and the input copy.
+
 Flush
 -----
 
