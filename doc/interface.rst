@@ -915,8 +915,9 @@ software places those objects so that they meet.
 Workspace of a job
 """"""""""""""""""
 
-Write W for the workspace limbs of a call, 0 when it runs resident. A
-ROTSUM job needs ``W * N*9/2`` bytes for its one call. A CONV job needs
+Write W for the workspace limbs of a call: 0 when it runs resident, the
+spilled limbs of step 5 above when it runs spilled, and the limbs of the
+table above when it runs streamed. A ROTSUM job needs ``W * N*9/2`` bytes for its one call. A CONV job needs
 ``(G + 4) * E`` bytes for the layer and, beyond that, the largest
 ``W * N*9/2`` of its calls, because the calls run one after another. With the
 streamed placement in the order of the tries, CAPACITY comes only from a

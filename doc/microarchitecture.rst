@@ -839,9 +839,8 @@ data on at least 80% of cycles allows about 21.9 M and 27.3 M cycles.
 Worked cases
 ~~~~~~~~~~~~
 
-These cases came out of the review of the streamed placement. Each is
-worked through the design above, on the full build at N = 2^16 (S = 32,
-b = 1, 16 blocks a slot).
+Each case below is worked through the design above, on the full build at
+N = 2^16 (S = 32, b = 1, 16 blocks a slot).
 
 **Few limbs.** A ROTSUM with n = 3, dnum 1, k = 3, R = 1 keyed rotation and
 O = 1 needs 39 slots resident and 34 spilled, so the present engine ends it
