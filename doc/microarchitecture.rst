@@ -531,7 +531,7 @@ source limb into a partial sum of the target held in the scratchpad.
    * - first_row, num_rows
      - The rows converted, a whole limb in every use
 
-The group offset stays below 2,112, so the converter takes it from imm[15:0]
+The group offset is at most 1,055, so the converter takes it from imm[15:0]
 in both operations. For each output row the converter reads the partial-sum
 row and then the source row. The partial sum enters the pipeline as a term
 with multiplier 1 and no centring addend, so the modular accumulator adds
@@ -650,7 +650,8 @@ c0[j] and c1[j], so every input limb is read before it is overwritten. With
 RESCALE the output's limbs move by one, but the rescale step runs after the
 limb loop has read all of the input. The channel sums of a layer run in place
 this way and make no copy. The copy costs n loads (c0), 2·n stores and 2·n
-limbs of workspace.
+limbs of workspace. A keyed call copies through its source ring, and a call
+without keys, which has no source ring, through its c0 and c1 slots.
 
 Workspace pools
 ~~~~~~~~~~~~~~~
@@ -728,8 +729,10 @@ special limbs first, and does this for position p:
    accumulating conversion on each into the ModUp partial sum. The NTT unit
    transforms the partial sum into digit d of p's buffer and, with H > 1, the
    mover stores the digit to the parked pool. A later group loads the parked
-   digit instead. With a second digit buffer this runs while position p − 1
-   streams, and otherwise after it.
+   digit instead. With a second digit buffer the expander emits this step
+   before the rotations of position p − 1, as release 1.0 does, so the
+   digits are made while p − 1 streams. With one buffer it emits the step
+   after those rotations, because the new digits overwrite theirs.
 2. Inputs of a Q limb. The mover loads c0[p] into the c0 slot and c1[p] into
    the slot of the digit that owns p, from the input or from the copy.
 3. ModDown pass. At the first Q limb of each run of T_d, for each
