@@ -600,14 +600,21 @@ ModDown they are rotations, so a group streams only its rotations' keys and
 adds their share to every output (next section). Sums modulo a prime do not
 depend on how the terms are split, so groups change no bit of the result.
 
-Every group needs the digits of every position. Group 0 makes them and, when
-H > 1, stores each digit to a workspace pool once its transform is done.
-Later groups load the parked digits instead of converting again. A
-recomputed digit limb costs a transform and, with one target per pass, a
-load of every source of its digit, while a parked one costs one load, so we
-always park. Group 0 also makes the c1 coefficient limbs, which later groups
-no longer read. Every group loads c0 and c1 of each Q limb again, from the
-input or from its copy.
+Every group with a keyed rotation needs the digits of every position. The
+first such group makes them and, when H > 1, stores each digit to a
+workspace pool once its transform is done. Later groups load the parked
+digits instead of converting again. A recomputed digit limb costs a
+transform and, with one target per pass, a load of every source of its
+digit, while a parked one costs one load, so we always park. Every group
+loads c0 and c1 of each Q limb again, from the input or from its copy. A
+group whose rotations are all by 0 (the centre tap alone, with the weights
+after ModDown) walks the Q limbs only, as a call without keys does.
+
+The digit buffers alternate with a count of positions that runs on from one
+group to the next. Release 1.0 picks the buffer from the parity of the
+position, and with k + n odd the first position of a group would then take
+the buffer of the last position of the group before it, whose rotations
+follow the new digits in program order and would read them.
 
 Weights after ModDown
 ~~~~~~~~~~~~~~~~~~~~~
@@ -638,7 +645,7 @@ output may overlap the input. A streamed call loads c0[j] and c1[j] only at
 Q limb j, and every group loads them again. An output written over the input
 would then feed a later group, or a later limb of the same group, the output
 in place of the input. The call therefore copies c0 and c1 to a workspace
-pool during the prep of group 0, and reads only the copy afterwards,
+pool during the prep, and reads only the copy afterwards,
 whenever the bytes of an output meet those of the input. The setup finds
 this by comparing the byte range of each output with that of the input, one
 output a cycle.
@@ -668,8 +675,8 @@ Workspace pools
    * - c1 in coefficient form
      - n
      - RegWsCoef
-     - Prep of group 0
-     - ModUp passes of group 0
+     - Prep
+     - ModUp passes of the first keyed group
    * - Special accumulators
      - 2·J·k
      - RegWsAccP
@@ -683,12 +690,12 @@ Workspace pools
    * - Parked digits
      - D·k + (D−1)·n
      - RegWsDigit
-     - Group 0, after each digit transform
-     - Groups 1 to H − 1
+     - First keyed group, after each digit transform
+     - Later groups
    * - Input copy
      - 2·n
      - RegWsCopy
-     - Prep of group 0
+     - Prep
      - Every Q limb of every group
 
 The pools lie back to back in the order of the table from the address that
@@ -710,8 +717,8 @@ first digit needs only some of them.
 Micro-op order
 ~~~~~~~~~~~~~~
 
-A keyed call first loads its conversion tables. Group 0 then runs the prep,
-for each Q limb i:
+A keyed call first loads its conversion tables and runs the prep, for each Q
+limb i:
 
 1. The mover loads c1[i] into a source ring slot and, with a copy, stores
    that slot to the input copy.
@@ -724,9 +731,9 @@ With a copy the prep then loads each c0[i] into the source ring and stores
 it to the copy. Each group then walks the positions of the extended basis,
 special limbs first, and does this for position p:
 
-1. Digits. For each digit d that does not own p, group 0 loads the
-   coefficient limbs of d one after another into the source ring and runs an
-   accumulating conversion on each into the ModUp partial sum. The NTT unit
+1. Digits. For each digit d that does not own p, the first keyed group loads
+   the coefficient limbs of d one after another into the source ring and runs
+   an accumulating conversion on each into the ModUp partial sum. The NTT unit
    transforms the partial sum into digit d of p's buffer and, with H > 1, the
    mover stores the digit to the parked pool. A later group loads the parked
    digit instead. With a second digit buffer the expander emits this step
