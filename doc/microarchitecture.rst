@@ -645,10 +645,9 @@ output may overlap the input. A streamed call loads c0[j] and c1[j] only at
 Q limb j, and every group loads them again. An output written over the input
 would then feed a later group, or a later limb of the same group, the output
 in place of the input. The call therefore copies c0 and c1 to a workspace
-pool during the prep, and reads only the copy afterwards,
-whenever the bytes of an output meet those of the input. The setup finds
-this by comparing the byte range of each output with that of the input, one
-output a cycle.
+pool during the prep, and reads only the copy afterwards, whenever the bytes
+of an output meet those of the input. The setup finds this by comparing the
+byte range of each output with that of the input, one output a cycle.
 
 We leave out the copy when H = 1 and the only output that meets the input
 starts at the input's address. Limb j of that output lies where limb j of
@@ -656,9 +655,10 @@ the input lies, and it is stored only after the rotations of limb j have read
 c0[j] and c1[j], so every input limb is read before it is overwritten. With
 RESCALE the output's limbs move by one, but the rescale step runs after the
 limb loop has read all of the input. The channel sums of a layer run in place
-this way and make no copy. The copy costs n loads (c0), 2·n stores and 2·n
-limbs of workspace. A keyed call copies through its source ring, and a call
-without keys, which has no source ring, through its c0 and c1 slots.
+this way and make no copy. The copy costs 2·n stores and 2·n limbs of
+workspace. A keyed call copies through its source ring and loads only c0
+for it, because the prep loads c1 anyway. A call without keys has no source
+ring, so it copies through its c0 and c1 slots and loads both.
 
 Workspace pools
 ~~~~~~~~~~~~~~~
