@@ -921,7 +921,9 @@ table above when it runs streamed. A ROTSUM job needs ``W * N*9/2`` bytes for it
 ``(G + 4) * E`` bytes for the layer and, beyond that, the largest
 ``W * N*9/2`` of its calls, because the calls run one after another. With the
 streamed placement in the order of the tries, CAPACITY comes only from a
-ws_size below this figure, or from G or m above 64 in a CONV job.
+ws_size below this figure, or from G or m above 64 in a CONV job. No job
+within the ranges needs more than about 2.8 GB (a CONV at N = 2^16 with
+G = 64 at level 31), so a large enough ws_size always exists.
 
 Examples with the streamed placement
 """"""""""""""""""""""""""""""""""""

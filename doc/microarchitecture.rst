@@ -699,7 +699,9 @@ Workspace pools
      - Every Q limb of every group
 
 The pools lie back to back in the order of the table from the address that
-release 1.0 uses for spilled limbs. Each pool is a scoreboard region of its
+release 1.0 uses for spilled limbs. A call's pools reach about 8,500 limbs
+(2·O·n and 2·J·k are each at most 4,096), so the expander forms the limb
+index within them at 14 bits, not at the 11 bits of a slot index. Each pool is a scoreboard region of its
 own, named as destination by its stores and as source by its loads, and the
 mover retires a store only after its last write response. A load from a pool
 therefore waits for every earlier store to it, and a store waits for every
