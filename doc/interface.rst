@@ -866,16 +866,16 @@ J_max = 3 give H = 3 groups of 3, 3 and 2.
 With J = 1 every call within the ranges of the descriptor and the context
 fits, as the largest streamed placement at J = 1 shows:
 
-======= ===== ===== ====================
-Build   N     S     Largest at J = 1
-======= ===== ===== ====================
-full    2^12  512   49
-full    2^13  256   41
-full    2^14  128   27
-full    2^15  64    25
-full    2^16  32    24
-reduced 2^12  64    49
-======= ===== ===== ====================
+======== ===== ===== ====================
+Build    N     S     Largest at J = 1
+======== ===== ===== ====================
+full     2^12  512   49
+full     2^13  256   41
+full     2^14  128   27
+full     2^15  64    25
+full     2^16  32    24
+reduced  2^12  64    49
+======== ===== ===== ====================
 
 Order of the tries with the streamed placement
 """"""""""""""""""""""""""""""""""""""""""""""
