@@ -337,7 +337,7 @@ accumulators runs them in groups, each of which walks every limb again.
      - 128 regions instead of 64. The bank footprint of a block operand and
        of an accumulating conversion's source.
    * - Modular lanes
-     - A block operand is read at its own row.
+     - A block operand is read at its row.
    * - Base converter
      - The accumulating operation.
    * - Mover, NTT unit, scratchpad, automorphism unit, power controller
@@ -428,7 +428,7 @@ The interface document gives the exact sizes and the walk that places them.
 
 The walk keeps the three bank groups of the resident plan. The first group
 holds the NTT sources (temporaries and both partial-sum pools) together with
-every pool that no transform touches. The second holds the NTT destinations
+the pools that no transform touches. The second holds the NTT destinations
 (digits, transform outputs and rescale staging), and the NTT scratch comes
 last in a group of its own. Pools never share slots, even when their
 lifetimes do not overlap, because the scoreboard orders regions and not rows.
@@ -458,7 +458,7 @@ the limb ring of release 1.0.
 
 A lane micro-op still covers one block. It reads the digit and c0 through the
 automorphism, which maps rows across the whole limb, and reads and writes
-its accumulator at the block's own rows (``first_row``). Only the key or
+its accumulator at the block's rows (``first_row``). Only the key or
 weight must be read at the ring entry's row. We add one bit to
 ``operand_t``, ``block``, which marks an operand as one block at its row.
 
@@ -556,18 +556,18 @@ Targets per pass
 
 A pass is one walk over the sources of a conversion, each loaded once into
 the source ring. A pass can feed several targets, with one accumulating
-micro-op for each source and target, and each target has its own partial
-sum and its own group of the table.
+micro-op for each source and target, and each target has a partial sum and
+a group of the table.
 
 ModDown passes take T_d targets. Their sources are the k special limbs of
 one accumulator polynomial, which sit in coefficient form in the workspace
 once the special limbs are done. At the first Q limb of each run of T_d Q
-limbs, a pass converts the special part of every accumulator and polynomial
+limbs, a pass converts the special part of each accumulator and polynomial
 to the T_d primes of the run. The finish of each Q limb then transforms its
 own partial sum. A run of T_d Q limbs thus loads the k sources of each
 accumulator polynomial once rather than T_d times.
 
-ModUp passes take one target in every case, so a digit limb is made just
+ModUp passes always take one target, so a digit limb is made just
 before its position, as in release 1.0. A pass over digit d's sources for T
 positions would have to hold digit d of each until its rotations, which
 takes T buffers of D digit slots, and the digit regions provide two buffers.
@@ -594,18 +594,18 @@ groups leave slots for the extras above. For example, I = 9 with J_max = 4
 gives three groups of 3 rather than 4, 4 and 1.
 
 Each group runs the whole limb loop for its accumulators. With the weights
-before ModDown the accumulators are outputs, so every group streams the keys
-of every rotation and finishes its own outputs. With the weights after
+before ModDown the accumulators are outputs, so each group streams the keys
+of all rotations and finishes its outputs. With the weights after
 ModDown they are rotations, so a group streams only its rotations' keys and
-adds their share to every output (next section). Sums modulo a prime do not
+adds their share to each output (next section). Sums modulo a prime do not
 depend on how the terms are split, so groups change no bit of the result.
 
-Every group with a keyed rotation needs the digits of every position. The
+A group with a keyed rotation needs the digits of all positions. The
 first such group makes them and, when H > 1, stores each digit to a
 workspace pool once its transform is done. Later groups load the parked
 digits instead of converting again. A recomputed digit limb costs a
-transform and, with one target per pass, a load of every source of its
-digit, while a parked one costs one load, so we always park. Every group
+transform and, with one target per pass, a load of each source of its
+digit, while a parked one costs one load, so we always park. Each group
 loads c0 and c1 of each Q limb again, from the input or from its copy. A
 group whose rotations are all by 0 (the centre tap alone, with the weights
 after ModDown) walks the Q limbs only, as a call without keys does.
@@ -621,7 +621,7 @@ Weights after ModDown
 
 With O > R the accumulators are the R rotations, and output o sums the
 weighted results of all of them, ``acc_o = sum_r W_(o,r)·C_r``. A group
-holds only its own rotations, so it can add only their share to each output,
+holds only its rotations, so it can add only their share to each output,
 and an output written per group would keep only the last group's share.
 The outputs are therefore partial sums in the outputs pool of the workspace.
 
@@ -642,7 +642,7 @@ Input copy
 
 Release 1.0 loads all of c0 and c1 before it writes any output limb, so an
 output may overlap the input. A streamed call loads c0[j] and c1[j] only at
-Q limb j, and every group loads them again. An output written over the input
+Q limb j, and each group loads them again. An output written over the input
 would then feed a later group, or a later limb of the same group, the output
 in place of the input. The call therefore copies c0 and c1 to a workspace
 pool during the prep, and reads only the copy afterwards, whenever the bytes
@@ -652,7 +652,7 @@ byte range of each output with that of the input, one output a cycle.
 We leave out the copy when H = 1 and the only output that meets the input
 starts at the input's address. Limb j of that output lies where limb j of
 the input lies, and it is stored only after the rotations of limb j have read
-c0[j] and c1[j], so every input limb is read before it is overwritten. With
+c0[j] and c1[j], so each input limb is read before it is overwritten. With
 RESCALE the output's limbs move by one, but the rescale step runs after the
 limb loop has read all of the input. The channel sums of a layer run in place
 this way and make no copy. The copy costs 2·n stores and 2·n limbs of
@@ -704,8 +704,8 @@ release 1.0 uses for spilled limbs. A call's pools reach about 8,500 limbs
 index within them at 14 bits, not at the 11 bits of a slot index. Each pool is a scoreboard region of its
 own, named as destination by its stores and as source by its loads, and the
 mover retires a store only after its last write response. A load from a pool
-therefore waits for every earlier store to it, and a store waits for every
-earlier load, which is the rule of the design review for spilled limbs. The
+therefore waits for all earlier stores to it, and a store for all earlier
+loads, which is the rule of the design review for spilled limbs. The
 rings cannot give this order, because a limb is loaded back into another
 slot than the one it was stored from. Groups reuse the special accumulator
 pool, and its region makes the stores of group g + 1 wait for the last
@@ -762,8 +762,8 @@ special limbs first, and does this for position p:
    ``(acc − out)·P^-1`` into store staging, or in place with the weights
    after ModDown. With the weights before ModDown the mover stores the limb
    to the output, or to the outputs pool when the call rescales. With the
-   weights after ModDown the group then weights its rotations into every
-   output.
+   weights after ModDown the group then weights its rotations into all
+   outputs.
 
 With RESCALE the rescale step of release 1.0 with spilled outputs follows
 the last group.
@@ -820,7 +820,7 @@ keyed rotations and O = 1, weights before ModDown, in two forms: dnum 3
 without RESCALE (J = 1, H = 1, two digit buffers, T_d = 5, 31 slots), and
 dnum 4 with RESCALE (T_d = 3, 32 slots). A 2^16 limb is 4,608 beats. The
 ModUp passes load ``k·n + n² − sum_d |d|²`` source limbs, because a special
-limb converts every digit and Q limb j converts every digit but its own.
+limb converts all digits and Q limb j all but the digit that owns it.
 
 ======================================= ================ ================
 Item                                    dnum 3           dnum 4, RESCALE
@@ -843,8 +843,8 @@ The limbs written are the c1 coefficient limbs, the special accumulators and
 the outputs (and, with RESCALE, the rescaled outputs). The transforms are 32
 for the prep, ``k·D + n·(D−1)`` digits, 24 special accumulators, 64 ModDown
 terms and, with RESCALE, 64 for the rescale. The lanes read each operand row
-of a micro-op once for every output row, about 24 reads a row for each
-rotation and Q limb at dnum 3 and 30 at dnum 4. Every unit's work is well
+of a micro-op once for each output row, about 24 reads a row for each
+rotation and Q limb at dnum 3 and 30 at dnum 4. The work of each unit is well
 under the mover's time, so both runs are bound by memory. The aim of read
 data on at least 80% of cycles allows about 21.9 M and 27.3 M cycles.
 
@@ -872,7 +872,7 @@ layer ends with a rescale call, also a rotation by 0. Today the kernel call
 already ends the job with CAPACITY, and a streamed form for keyed calls alone
 would still stop it at the placement of group 0, because the rule for a call
 without keys ends it when the resident placement does not fit. Streamed,
-every call fits:
+all calls fit:
 
 .. list-table:: Calls of the layer
    :header-rows: 1
@@ -946,9 +946,9 @@ O = 8 and ct_out equal to ct_in fits with J = 3 (29 slots) but not J = 4
 copy, group 0 would store output 0's Q limb j over c0[j] and c1[j], and
 group 1 would load output 0 as its input at limb j. Output 0 meets the input
 and H = 3, so the prep copies c0 and c1 (32 more loads and 64 stores) and
-every group reads the copy. The call needs 268 limbs of workspace. With
+all groups read the copy. The call needs 268 limbs of workspace. With
 O = 2 the call fits in one group (J = 2, 31 slots with T_d = 2). Only output
-0 meets the input, at its own address, so it makes no copy, and each of its
+0 meets the input, at the input's address, so it makes no copy, and each of its
 limbs is stored after the rotations of that limb have read the input.
 
 **Worst legal case.** The budget above works it. Its base placement takes 24
