@@ -476,10 +476,16 @@ Regions
 
 The other placements use all 64 region ids, so the region field of
 ``operand_t`` grows from six to seven bits and the scoreboard keeps 128
-regions. Each region costs four 6-bit counts, a live bit and a footprint of
-BANKS bits, about 5,700 flops more at 64 banks. The issue check then selects
-counts among 128 regions instead of 64, and the dispatcher's timing must be
-checked again. The streamed placement takes six new ids and uses the others
+regions. Each region costs four 8-bit counts, a live bit and a footprint of
+BANKS bits, 97 flops at 64 banks, so the 64 new regions take 6,208 flops.
+The wider field adds a bit to each of the six operands of the scoreboard's
+160 pending entries and 20 in-flight entries, about 1,080 flops more, so the
+scoreboard and its footprints grow by about 7,300 flops. The micro-ops held
+in the pending queues carry the field as well (960 bits), but no unit reads
+it, so synthesis can remove those. The counts keep their 8 bits, because the
+five units hold at most 5 x (32 + 4) = 180 micro-ops, fewer than 256. The
+issue check then selects counts among 128 regions instead of 64, and the
+dispatcher's timing must be checked again. The streamed placement takes six new ids and uses the others
 with their release-1.0 meaning.
 
 ========== ================= ==========================================
