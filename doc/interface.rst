@@ -830,9 +830,9 @@ of 4096 coefficients, which holds two sets of F_J blocks. F_J is 2*D for a
 keyed call and 0 otherwise, plus J when neither A nor U holds, or plus 1 when
 A holds.
 
-=========================== ==========================
+=========================== ===============================================
 Pool                        Streamed
-=========================== ==========================
+=========================== ===============================================
 Temporaries                 1
 Outputs before the rescale  1 if Z
 c0                          1
@@ -842,14 +842,14 @@ Source ring                 2 if keyed
 ModUp partial sum           1 if keyed
 ModDown partial sums        2*J if keyed
 Block ring                  ``⌈2*F_J*4096/N⌉``
-Weight products             2 unless A or U, 4 at N = 2^12
+Weight products             2 unless A or U, and 4 instead of 2 at N = 2^12
 Accumulators                2*J
 Store staging               2
 Digits                      D if keyed
 Transform outputs           1
 Rescale staging             1 if Z
 NTT scratch                 1
-=========================== ==========================
+=========================== ===============================================
 
 A streamed placement adds up, in order: temporaries, outputs, c0, c1,
 tables, source ring, ModUp and ModDown partial sums, block ring, weight
@@ -943,6 +943,15 @@ copies its input. It needs ``32 + 72 + (36 + 64) + 64 = 268`` limbs,
 79,036,416 bytes. With O = 2 instead, J_max = 2 and H = 1, and the only
 output that meets the input starts at its address, so the call makes no copy
 and needs ``32 + 2*2*12 = 80`` limbs.
+
+A call with its weights after ModDown takes no weight products at any N.
+For example, a ROTSUM on the reduced build at N = 2^12 with ℓ = 31, k = 20,
+dnum = 4 (alpha = 8), R = 8 keyed rotations and O = 9, whose outputs do not
+meet its input, has A, I = 8, D = 4, F_J = 9 and T = 6 (its ModDown table
+has 768 words). The streamed placement takes 49, 49, 57 and 57 slots with
+J = 1 to 4 and 65 with J = 5, so J_max = 4, H = 2 and J = 4. The call needs
+``32 + 2*4*20 + 2*9*32 + (4*20 + 3*32) = 944`` limbs, 17,399,808 bytes, of
+workspace.
 
 A standard CONV on the full build at N = 2^16 from 32x32x32 to 32x32x32
 with kernel 3, stride 1, gap 1, input level 31, k = 12 and dnum 3 has

@@ -398,7 +398,7 @@ The interface document gives the exact sizes and the walk that places them.
      - RegRing + set·12 + entry
      - Key and weight blocks, two sets
    * - Weight products
-     - 2, or 4 at 2^12, with weights before ModDown
+     - 2, or 4 at 2^12, with weights before ModDown that are not units
      - RegTemp + {set, poly}
      - Chain result of a block before its weight
    * - Accumulators
