@@ -904,9 +904,10 @@ Limbs                               When
 ``2*n``                             the call copies its input
 =================================== ============================================
 
-A streamed call copies its input when the bytes of some output meet those
-of the input, unless H = 1 and the only output that meets the input starts
-at the input's address. Output o spans the size of a ciphertext at the
+A streamed call with Z never copies its input. Without Z, a call with A or
+with H = 1 copies it when an output meets the input (their bytes overlap)
+and starts at another address than ct_in, and any other call copies it when
+any output meets the input. Output o spans the size of a ciphertext at the
 output level from ``ct_out + o*out_stride``, and the input spans its own
 size from ct_in. The calls of a CONV job read their inputs from ct_in or
 the workspace and write to the workspace or ct_out, so they copy only when
@@ -942,7 +943,9 @@ groups of 3, 3 and 2 outputs. Output 0 meets the input and H > 1, so the call
 copies its input. It needs ``32 + 72 + (36 + 64) + 64 = 268`` limbs,
 79,036,416 bytes. With O = 2 instead, J_max = 2 and H = 1, and the only
 output that meets the input starts at its address, so the call makes no copy
-and needs ``32 + 2*2*12 = 80`` limbs.
+and needs ``32 + 2*2*12 = 80`` limbs. With O = 8 and RESCALE, the call runs
+in the same three groups (J = 3 takes 31 slots and J = 4 takes 35) and makes
+no copy, so it needs ``32 + 72 + 512 + 100 = 716`` limbs, 211,156,992 bytes.
 
 A call with its weights after ModDown takes no weight products at any N.
 For example, a ROTSUM on the reduced build at N = 2^12 with ℓ = 31, k = 20,

@@ -649,22 +649,35 @@ Input copy
 Release 1.0 loads all of c0 and c1 before it writes any output limb, so an
 output may overlap the input. A streamed call loads c0[j] and c1[j] only at
 Q limb j, and each group loads them again. An output written over the input
-would then feed a later group, or a later limb of the same group, the output
-in place of the input. The call therefore copies c0 and c1 to a workspace
-pool during the prep, and reads only the copy afterwards, whenever the bytes
-of an output meet those of the input. The setup finds this by comparing the
-byte range of each output with that of the input, one output a cycle.
+could then feed a later group, or a later limb of the same group, the output
+in place of the input. Whether it can depends on which groups write the
+outputs:
 
-We leave out the copy when H = 1 and the only output that meets the input
-starts at the input's address. Limb j of that output lies where limb j of
-the input lies, and it is stored only after the rotations of limb j have read
-c0[j] and c1[j], so each input limb is read before it is overwritten. With
-RESCALE the output's limbs move by one, but the rescale step runs after the
-limb loop has read all of the input. The channel sums of a layer run in place
-this way and make no copy. The copy costs 2·n stores and 2·n limbs of
-workspace. A keyed call copies through its source ring and loads only c0
-for it, because the prep loads c1 anyway. A call without keys has no source
-ring, so it copies through its c0 and c1 slots and loads both.
+* With RESCALE every group stores only to the outputs pool, and the rescale
+  step writes the outputs after the last group has read all of the input.
+  The call never copies.
+* Without RESCALE, with the weights after ModDown or with H = 1, only the
+  last group writes outputs. It stores limb j of each output after its
+  rotations of limb j have read c0[j] and c1[j], and the stored data depends
+  on those reads. An output that starts at the input's address puts its limb
+  j where limb j of the input lies, so each input limb is read before it is
+  overwritten. The call copies only when an output meets the input and
+  starts at another address.
+* With the weights before ModDown, H > 1 and no RESCALE, each group writes
+  its own outputs, and a later group would read them as its input. The call
+  copies when any output meets the input.
+
+A call that copies stores c0 and c1 to a workspace pool during the prep and
+reads only the copy afterwards. The setup compares the byte range of each
+output with that of the input, one output a cycle, and notes whether an
+output meets the input and whether it starts at the input's address. The
+channel sums of a layer run in place with H = 1 and make no copy. A ROTSUM
+with R = 9, O = 32 and output 0 on its input (out_stride at least the
+ciphertext size) makes none either, whatever its H. The copy costs 2·n
+stores and 2·n limbs of workspace. A keyed call copies through its source
+ring and loads only c0 for it, because the prep loads c1 anyway. A call
+without keys has no source ring, so it copies through its c0 and c1 slots
+and loads both.
 
 Workspace pools
 ~~~~~~~~~~~~~~~
@@ -955,7 +968,12 @@ and H = 3, so the prep copies c0 and c1 (32 more loads and 64 stores) and
 all groups read the copy. The call needs 268 limbs of workspace. With
 O = 2 the call fits in one group (J = 2, 31 slots with T_d = 2). Only output
 0 meets the input, at the input's address, so it makes no copy, and each of its
-limbs is stored after the rotations of that limb have read the input.
+limbs is stored after the rotations of that limb have read the input. With
+RESCALE and O = 8 the call runs in the same three groups (J = 3, 31 slots)
+and makes no copy, because its groups store only to the outputs pool and the
+rescale step writes the outputs after the last group has read the input.
+A copy there would cost 32 loads, 64 stores and 64 limbs (18.9 MB) of
+workspace for nothing.
 
 **Worst legal case.** The budget above works it. Its base placement takes 24
 of the 32 slots, and the extras bring it to 32 with both digit buffers.
