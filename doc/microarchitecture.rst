@@ -612,9 +612,16 @@ workspace pool once its transform is done. Later groups load the parked
 digits instead of converting again. A recomputed digit limb costs a
 transform and, with one target per pass, a load of each source of its
 digit, while a parked one costs one load, so we always park. Each group
-loads c0 and c1 of each Q limb again, from the input or from its copy. A
-group whose rotations are all by 0 (the centre tap alone, with the weights
-after ModDown) walks the Q limbs only, as a call without keys does.
+loads c0 and c1 of each Q limb again, from the input or from its copy.
+
+With the weights after ModDown a group's rotations can all be by 0, and such
+a group walks the Q limbs only, as a call without keys does. A keyed call
+has no c1 slot, though, so at Q limb j the group loads c1[j] into the slot
+of the digit that owns j, as the keyed groups do. The group makes no
+digits, so that slot is free. For example, a ROTSUM at 2^16 with n = 32,
+k = 12, dnum 3 and O = 32, whose directory entries 0 to 2 have g = 1 and 3
+to 8 are keyed, runs in three groups of three, and group 0 is all rotations
+by 0.
 
 The digit buffers alternate with a count of positions that runs on from one
 group to the next. Release 1.0 picks the buffer from the parity of the
