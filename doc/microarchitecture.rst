@@ -332,7 +332,7 @@ accumulators runs them in groups, each of which walks every limb again.
      - The streamed limb loop, groups, the input copy and the workspace
        pools in the key-switch and rescale sub-expanders. The setup compares
        the output addresses with the input. The plan walks the streamed
-       placement.
+       placement. The layer walker gives the channel sums a second region.
    * - Dispatcher and scoreboard
      - 128 regions instead of 64. The bank footprint of a block operand and
        of an accumulating conversion's source.
@@ -485,8 +485,8 @@ in the pending queues carry the field as well (960 bits), but no unit reads
 it, so synthesis can remove those. The counts keep their 8 bits, because the
 five units hold at most 5 x (32 + 4) = 180 micro-ops, fewer than 256. The
 issue check then selects counts among 128 regions instead of 64, and the
-dispatcher's timing must be checked again. The streamed placement takes six new ids and uses the others
-with their release-1.0 meaning.
+dispatcher's timing must be checked again. The streamed placement takes seven new ids and uses the
+others with their release-1.0 meaning.
 
 ========== ================= ==========================================
 Id         Name              Pool
@@ -496,6 +496,7 @@ Id         Name              Pool
 67         RegPartialDown    ModDown partial sums
 68         RegWsDigit        Parked digits in the workspace
 69         RegWsCopy         Input copy in the workspace
+70         RegWsSumNext      Channel sums in place, second region
 ========== ================= ==========================================
 
 The pool index of the plan grows to five bits for the three new scratchpad
@@ -685,6 +686,31 @@ stores and 2·n limbs of workspace. A keyed call copies through its source
 ring and loads only c0 for it, because the prep loads c1 anyway. A call
 without keys has no source ring, so it copies through its c0 and c1 slots
 and loads both.
+
+Channel sums in place
+~~~~~~~~~~~~~~~~~~~~~
+
+Every channel sum of a group but the first reads and writes the same
+workspace extent, and today its loads and stores both name RegWsSum. That
+costs nothing while all loads come before the first store. A streamed sum
+loads c0[j+1] and c1[j+1] after it stores output limb j, so the loads would
+wait for that store's last write response, and the ModDown sources, digit
+sources and key blocks behind them in the mover's queue would wait as well.
+At N = 2^16 with 32 limbs we estimate the read channel would then idle for
+roughly 23,000 cycles at each Q limb, about 0.7 M cycles a call.
+
+The extent therefore gets a second region, RegWsSumNext, and the layer
+walker keeps a bit that names the region of its current value. Every call
+that reads the extent loads under that region. A channel sum that runs
+streamed in place stores under the other region and flips the bit. Any other
+call that writes the extent stores under the region the bit names. The loads
+of limb j + 1 then wait only for the earlier call's stores, which wrote that
+limb. The loads must keep a region, because without one they would not wait
+for those stores. No order is lost within the call, because the store of
+limb j depends through its data on the call's own load of limb j, and no
+store of the call writes a limb that a later load of the call reads.
+Resident and spilled calls never flip the bit, so their micro-ops and cycle
+counts stay as they are.
 
 Workspace pools
 ~~~~~~~~~~~~~~~
