@@ -10,6 +10,13 @@ was timed in parts, and DR-18 one made after the reduced scratchpad's layout. Ea
 shown with a failing case, the fix now in the design, and what runs it today.
 Where the covering test does not exist yet, the row says so.
 
+DR-19 to DR-24 come from the review of the streamed placement, a third way
+to place a call for large rings. That placement is designed in the
+*Microarchitecture* document (section "Streamed placement") and the
+interface document (section "Capacity"), and it is not built yet, so the
+rule in force is still that of release 1.0. Their fixes are in the design,
+and their tests will come with it.
+
 The change of DR-17 was reviewed after it was built, from the documents
 alone. The reviewer worked sleep requests of one to four cycles, a write to a
 sleeping bank with a dependent read on another port, grants in adjacent
@@ -249,3 +256,84 @@ They are in the implementation document and the known issues.
        top-level rows, whose records and cycle counts are the same as before
        the change. The reduced scratchpad's layout closes on this RTL
        (``make pnr``).
+   * - DR-19
+     - The resident and spilled placements keep c0, c1 and a key ring of
+       whole limbs in the scratchpad. At N = 2^16 the full build has 32
+       slots, and a ROTSUM with n = 3, dnum 1, k = 3 and R = 1 needs 34 of
+       them spilled, so a call at 2^16 completes only with 2 limbs and at
+       2^15 with at most 12. A ciphertext of 32 limbs at 2^16 alone takes
+       twice the scratchpad.
+     - high
+     - A third placement, streamed, tried after the spilled one. It keeps
+       whole slots only for what the current limb needs and loads the rest
+       from device memory through rings of fixed size. The base converter
+       accumulates a conversion one source limb at a time, and a call with
+       many accumulators runs them in groups. CAPACITY then comes only from
+       the workspace size, or from G or m above 64 in a CONV.
+     - Not built yet. A ROTSUM at N = 2^16 with 32 limbs on the full build,
+       bit-exact, N = 2^12 with 32 limbs on the reduced build, a CONV at
+       2^15 or 2^16 with more limbs than the spilled placement allows, and
+       the 2^16 run that measures read data valid against the 80% aim.
+   * - DR-20
+     - A standard CONV at N = 2^16 from 32x32x32 to 32x32x32, kernel 3,
+       level 31, k = 12 and dnum 3 has one copy, so the placement of group 0
+       is a rotation by 0 with no key. Its resident placement needs 153 of
+       32 slots, and the rule that ends a call without keys with CAPACITY
+       when it does not fit resident stops the job before any streamed try.
+       Depthwise rescale calls, 1x1 kernels, the final rescale and N = 2^12
+       with 32 limbs on the reduced build fail the same way.
+     - high
+     - Every call has a streamed form, with or without keys, and the
+       streamed try takes the place of that rule in the order of the tries.
+     - Not built yet. That CONV, or one of its shape at 2^15, bit-exact, and
+       a 32-limb CONV and ROTSUM on the reduced build.
+   * - DR-21
+     - With the weights after ModDown the accumulators of a call are its
+       rotations, 9 in a kernel call against G = 32 outputs. Run in groups
+       of rotations, a group holds only its rotations' share of every
+       output, and writing the outputs per group keeps only the last
+       group's share.
+     - high
+     - The outputs are partial sums in a workspace pool with a region of
+       its own. Each group after the first loads them, adds its share and
+       stores them back, and the last group writes the outputs. The
+       workspace formula counts the pool.
+     - Not built yet. A CONV whose kernel call runs streamed in more than
+       one group, bit-exact.
+   * - DR-22
+     - A ROTSUM at 2^16 with n = 32, k = 12, dnum 3, R = 8, O = 8 and
+       ct_out equal to ct_in runs in three groups of outputs. Group 0 writes
+       output 0 over the input, and groups 1 and 2 load c0 and c1 from it.
+     - high
+     - A call that would read an overwritten input copies c0 and c1 to a
+       workspace pool in its prep and reads only the copy (see DR-27 for
+       when it copies).
+     - Not built yet. That in-place ROTSUM, bit-exact.
+   * - DR-23
+     - The first budget of the streamed placement fed four targets from each
+       ModUp pass and counted about 2 M beats of conversion sources. Each
+       target prime needs one conversion per digit with its own partial
+       sum, and the conversion table takes a slot, so one target a ModUp
+       pass fits and the sources come to about 6 M beats, about 18 M reads
+       in all. With those corrections the first pool list needed 33 of 32
+       slots in the worst legal case (dnum 4 with RESCALE).
+     - medium
+     - Budget recomputed with one target a ModUp pass and as many ModDown
+       targets as slots allow. A ROTSUM at 2^16 with 32 limbs and R = 8
+       reads 17.48 M beats at dnum 3 and 21.86 M at dnum 4 with RESCALE. The
+       worst legal case takes 24 slots, and 32 with the second digit buffer
+       and three ModDown targets. The 80% aim stays, because every unit's
+       work is well under the mover's time.
+     - Not built yet. The 2^16 run with 32 limbs reports its read-valid
+       figure and each unit's busy cycles.
+   * - DR-24
+     - A ring orders a load against its readers but not a store against the
+       load that reads the same limb back, because the two use different
+       slots. The last special accumulator's store and the first ModDown
+       load of that limb can overlap on the bus and return the stale limb.
+     - medium
+     - Every workspace pool of a streamed call has a region of its own,
+       named as destination by its stores and as source by its loads, as for
+       the spilled limbs of DR-12.
+     - Not built yet. The expander's checker asserts the rule, and the 2^16
+       runs compare bit-exact with long write latency in the memory model.
