@@ -10,13 +10,6 @@ was timed in parts, and DR-18 one made after the reduced scratchpad's layout. Ea
 shown with a failing case, the fix now in the design, and what runs it today.
 Where the covering test does not exist yet, the row says so.
 
-DR-19 to DR-24 come from the review of the streamed placement, a third way
-to place a call for large rings. That placement is designed in the
-*Microarchitecture* document (section "Streamed placement") and the
-interface document (section "Capacity"), and it is not built yet, so the
-rule in force is still that of release 1.0. Their fixes are in the design,
-and their tests will come with it.
-
 The change of DR-17 was reviewed after it was built, from the documents
 alone. The reviewer worked sleep requests of one to four cycles, a write to a
 sleeping bank with a dependent read on another port, grants in adjacent
@@ -24,6 +17,18 @@ cycles, reset and flush with grants in flight, and the budgets, and found no
 fault in the logic. The placement of the write crossbar, the cycle in which a
 wrapper enters retention, and some gaps in the documents came out of it.
 They are in the implementation document and the known issues.
+
+DR-19 to DR-24 come from the review of the streamed placement, a third way
+to place a call for large rings. That placement is designed in the
+*Microarchitecture* document (section "Streamed placement") and the
+interface document (section "Capacity"), and it is not built yet, so the
+rule in force is still that of release 1.0. Their fixes are in the design,
+and their tests will come with it. DR-25 to DR-29 come from a second review
+of the same documents, whose faults are all of low severity. That review
+also swept the slot formula over every legal combination, worked the cases
+and the budget of the documents again, and checked the accumulated
+conversion, the order of stores and loads by pool region, and abort, bus
+errors and reset, and found them to hold.
 
 .. list-table::
    :header-rows: 1
@@ -337,3 +342,74 @@ They are in the implementation document and the known issues.
        the spilled limbs of DR-12.
      - Not built yet. The expander's checker asserts the rule, and the 2^16
        runs compare bit-exact with long write latency in the memory model.
+   * - DR-25
+     - The cost of 128 regions was counted with 6-bit counts, about 5,700
+       flops. The counts are 8 bits wide, because the five units hold up to
+       180 micro-ops, and the wider region field of each pending and
+       in-flight entry was left out. The cost is about 7,300 flops.
+     - low
+     - The *Microarchitecture* document (section "Streamed placement",
+       Regions) gives 6,208 flops for the new regions and about 1,080 for
+       the wider field. The counts stay exact at 8 bits, since 180 is below
+       256.
+     - Not built yet. Synthesis of the sequencer with 128 regions, whose
+       flop count and dispatcher timing are compared with these figures.
+   * - DR-26
+     - The interface gave the weight products of a streamed call as 2
+       unless A or U, 4 at N = 2^12, which also reads as 4 at 2^12 with the
+       weights after ModDown, where the microarchitecture counts none. A
+       ROTSUM on the reduced build at N = 2^12 with level 31, k = 20, dnum 4,
+       R = 8 and O = 9 then runs in two groups of 4 with 944 workspace limbs
+       under one reading and in three groups of 3 with 904 under the other.
+       A ws_size of at least 16,662,528 bytes and below 17,399,808 runs
+       under one reading and ends with CAPACITY under the other.
+     - low
+     - The interface reads 2 unless A or U, and 4 instead of 2 at N = 2^12,
+       and works that ROTSUM as an example.
+     - Not built yet. That ROTSUM with ws_size at 17,399,808 bytes and 64
+       bytes below, against the model's capacity rule.
+   * - DR-27
+     - A ROTSUM at 2^16 with n = 32, k = 12, dnum 3, R = 8, O = 8, RESCALE
+       and ct_out equal to ct_in runs in three groups and copied its input,
+       at 32 loads, 64 stores and 64 limbs (18.9 MB) of workspace. Its groups
+       store only to the outputs pool, and the rescale step writes the
+       outputs after all of the input is read, so no copy is needed. With
+       the weights after ModDown only the last group writes outputs, and an
+       output at the input's address needs no copy either. No result was
+       wrong.
+     - low
+     - A call with RESCALE never copies. With the weights after ModDown or
+       H = 1 a call copies only when an output meets the input and starts at
+       another address. Any other call copies when an output meets the
+       input.
+     - Not built yet. That ROTSUM and an in-place ROTSUM with R = 9 and
+       O = 32, bit-exact, each with ws_size at the limbs it needs without
+       a copy. The expander unit test checks the decision against the
+       model for outputs at, across and beside the input.
+   * - DR-28
+     - A keyed ROTSUM at 2^16 with n = 32, k = 12, dnum 3 and O = 32, whose
+       directory entries 0 to 2 have g = 1, runs in three groups, and group
+       0 holds only rotations by 0. The group walked the Q limbs as a call
+       without keys does, which loads c1[j] into a c1 slot, but a keyed call
+       has none.
+     - low
+     - In a keyed call such a group loads c1[j] into the slot of the digit
+       that owns j. It makes no digits, so the slot is free.
+     - Not built yet. That ROTSUM, bit-exact.
+   * - DR-29
+     - Every channel sum of a CONV group but the first runs in place in the
+       sum extent, streamed at 2^16 with n = 32, k = 12 and dnum 3. Its
+       loads of c0[j+1] and c1[j+1] named the region of its store of output
+       limb j, so they waited for that store's last write response, and the
+       loads queued behind them waited too. By estimate the read channel
+       idles for about 23,000 cycles at each Q limb, about 0.7 M cycles a
+       call. Only time is lost.
+     - low
+     - The sum extent gets a second region. A channel sum that runs
+       streamed in place loads under the region of the extent's current
+       value and stores under the other, so its loads wait only for the
+       stores of the call before it.
+     - Not built yet. That CONV, bit-exact, with its read-valid figure
+       reported. The expander's checker asserts that a streamed channel sum
+       in place loads and stores under different regions, and that each
+       call loads under the region of the last call that wrote the extent.
