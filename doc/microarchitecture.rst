@@ -677,8 +677,8 @@ outputs:
 
 A call that copies stores c0 and c1 to a workspace pool during the prep and
 reads only the copy afterwards. The setup compares the byte range of each
-output with that of the input, one output a cycle, and notes whether an
-output meets the input and whether it starts at the input's address. The
+output with that of the input, one output a cycle, and notes whether any
+output meets the input and whether any meets it at another address. The
 channel sums of a layer run in place with H = 1 and make no copy. A ROTSUM
 with R = 9, O = 32 and output 0 on its input (out_stride at least the
 ciphertext size) makes none either, whatever its H. The copy costs 2·n
