@@ -485,8 +485,8 @@ in the pending queues carry the field as well (960 bits), but no unit reads
 it, so synthesis can remove those. The counts keep their 8 bits, because the
 five units hold at most 5 x (32 + 4) = 180 micro-ops, fewer than 256. The
 issue check then selects counts among 128 regions instead of 64, and the
-dispatcher's timing must be checked again. The streamed placement takes seven new ids and uses the
-others with their release-1.0 meaning.
+dispatcher's timing must be checked again. The streamed placement takes
+seven new ids and uses the others with their release-1.0 meaning.
 
 ========== ================= ==========================================
 Id         Name              Pool
