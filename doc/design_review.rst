@@ -276,70 +276,69 @@ errors and reset, and found them to hold.
        many accumulators runs them in groups. CAPACITY then comes only from
        the workspace size, or from G or m above 64 in a CONV.
      - Not built yet. A ROTSUM at N = 2^16 with 32 limbs on the full build,
-       bit-exact, N = 2^12 with 32 limbs on the reduced build, a CONV at
-       2^15 or 2^16 with more limbs than the spilled placement allows, and
-       the 2^16 run that measures read data valid against the 80% aim.
+       bit-exact, N = 2^12 with 32 limbs on the reduced build, a CONV at 2^15
+       or 2^16 with more limbs than the spilled placement allows, and the
+       2^16 run that measures read data valid against the 80% aim.
    * - DR-20
-     - A standard CONV at N = 2^16 from 32x32x32 to 32x32x32, kernel 3,
-       level 31, k = 12 and dnum 3 has one copy, so the placement of group 0
-       is a rotation by 0 with no key. Its resident placement needs 153 of
-       32 slots, and the rule that ends a call without keys with CAPACITY
-       when it does not fit resident stops the job before any streamed try.
+     - A standard CONV at N = 2^16 from 32x32x32 to 32x32x32, kernel 3, level
+       31, k = 12 and dnum 3 has one copy, so the placement of group 0 is a
+       rotation by 0 with no key. Its resident placement needs 153 of 32
+       slots, and the rule that ends a call without keys with CAPACITY when
+       it does not fit resident stops the job before any streamed try.
        Depthwise rescale calls, 1x1 kernels, the final rescale and N = 2^12
        with 32 limbs on the reduced build fail the same way.
      - high
-     - Every call has a streamed form, with or without keys, and the
-       streamed try takes the place of that rule in the order of the tries.
+     - Every call has a streamed form, with or without keys, and the streamed
+       try takes the place of that rule in the order of the tries.
      - Not built yet. That CONV, or one of its shape at 2^15, bit-exact, and
        a 32-limb CONV and ROTSUM on the reduced build.
    * - DR-21
      - With the weights after ModDown the accumulators of a call are its
-       rotations, 9 in a kernel call against G = 32 outputs. Run in groups
-       of rotations, a group holds only its rotations' share of every
-       output, and writing the outputs per group keeps only the last
-       group's share.
+       rotations, 9 in a kernel call against G = 32 outputs. Run in groups of
+       rotations, a group holds only its rotations' share of every output,
+       and writing the outputs per group keeps only the last group's share.
      - high
-     - The outputs are partial sums in a workspace pool with a region of
-       its own. Each group after the first loads them, adds its share and
-       stores them back, and the last group writes the outputs. The
-       workspace formula counts the pool.
-     - Not built yet. A CONV whose kernel call runs streamed in more than
-       one group, bit-exact.
+     - The outputs are partial sums in a workspace pool with a region of its
+       own. Each group after the first loads them, adds its share and stores
+       them back, and the last group writes the outputs. The workspace
+       formula counts the pool.
+     - Not built yet. A CONV whose kernel call runs streamed in more than one
+       group, bit-exact.
    * - DR-22
-     - A ROTSUM at 2^16 with n = 32, k = 12, dnum 3, R = 8, O = 8 and
-       ct_out equal to ct_in runs in three groups of outputs. Group 0 writes
-       output 0 over the input, and groups 1 and 2 load c0 and c1 from it.
+     - A ROTSUM at 2^16 with n = 32, k = 12, dnum 3, R = 8, O = 8 and ct_out
+       equal to ct_in runs in three groups of outputs. Group 0 writes output
+       0 over the input, and groups 1 and 2 load c0 and c1 from it.
      - high
      - A call that would read an overwritten input copies c0 and c1 to a
-       workspace pool in its prep and reads only the copy (see DR-27 for
-       when it copies).
+       workspace pool in its prep and reads only the copy (see DR-27 for when
+       it copies).
      - Not built yet. That in-place ROTSUM, bit-exact.
    * - DR-23
      - The first budget of the streamed placement fed four targets from each
        ModUp pass and counted about 2 M beats of conversion sources. Each
-       target prime needs one conversion per digit with its own partial
-       sum, and the conversion table takes a slot, so one target a ModUp
-       pass fits and the sources come to about 6 M beats, about 18 M reads
-       in all. With those corrections the first pool list needed 33 of 32
-       slots in the worst legal case (dnum 4 with RESCALE).
+       target prime needs one conversion per digit with its own partial sum,
+       and the conversion table takes a slot, so one target a ModUp pass fits
+       and the sources come to about 6 M beats, about 18 M reads in all. With
+       those corrections the first pool list needed 33 of 32 slots in the
+       worst legal case (dnum 4 with RESCALE).
      - medium
      - Budget recomputed with one target a ModUp pass and as many ModDown
-       targets as slots allow. A ROTSUM at 2^16 with 32 limbs and R = 8
-       reads 17.48 M beats at dnum 3 and 21.86 M at dnum 4 with RESCALE. The
-       worst legal case takes 24 slots, and 32 with the second digit buffer
-       and three ModDown targets. The 80% aim stays, because every unit's
-       work is well under the mover's time.
+       targets as slots allow. A ROTSUM at 2^16 with 32 limbs and R = 8 reads
+       17.48 M beats at dnum 3 and 21.86 M at dnum 4 with RESCALE. The worst
+       legal case takes 24 slots, and 32 with the second digit buffer and
+       three ModDown targets. The 80% aim stays, because every unit's work is
+       well under the mover's time.
      - Not built yet. The 2^16 run with 32 limbs reports its read-valid
        figure and each unit's busy cycles.
    * - DR-24
      - A ring orders a load against its readers but not a store against the
        load that reads the same limb back, because the two use different
-       slots. The last special accumulator's store and the first ModDown
-       load of that limb can overlap on the bus and return the stale limb.
+       slots. The last special accumulator's store and the first ModDown load
+       of that limb can overlap on the bus and return the stale limb.
      - medium
-     - Every workspace pool of a streamed call has a region of its own,
-       named as destination by its stores and as source by its loads, as for
-       the spilled limbs of DR-12.
+     - Every workspace pool of a streamed call has a region of its own, named
+       as destination by its stores and as source by its loads, as for the
+       spilled limbs of DR-12.
      - Not built yet. The expander's checker asserts the rule, and the 2^16
        runs compare bit-exact with long write latency in the memory model.
    * - DR-25
@@ -349,20 +348,19 @@ errors and reset, and found them to hold.
        in-flight entry was left out. The cost is about 7,300 flops.
      - low
      - The *Microarchitecture* document (section "Streamed placement",
-       Regions) gives 6,208 flops for the new regions and about 1,080 for
-       the wider field. The counts stay exact at 8 bits, since 180 is below
-       256.
-     - Not built yet. Synthesis of the sequencer with 128 regions, whose
-       flop count and dispatcher timing are compared with these figures.
+       Regions) gives 6,208 flops for the new regions and about 1,080 for the
+       wider field. The counts stay exact at 8 bits, since 180 is below 256.
+     - Not built yet. Synthesis of the sequencer with 128 regions, whose flop
+       count and dispatcher timing are compared with these figures.
    * - DR-26
-     - The interface gave the weight products of a streamed call as 2
-       unless A or U, 4 at N = 2^12, which also reads as 4 at 2^12 with the
-       weights after ModDown, where the microarchitecture counts none. A
-       ROTSUM on the reduced build at N = 2^12 with level 31, k = 20, dnum 4,
-       R = 8 and O = 9 then runs in two groups of 4 with 944 workspace limbs
-       under one reading and in three groups of 3 with 904 under the other.
-       A ws_size of at least 16,662,528 bytes and below 17,399,808 runs
-       under one reading and ends with CAPACITY under the other.
+     - The interface gave the weight products of a streamed call as 2 unless
+       A or U, 4 at N = 2^12, which also reads as 4 at 2^12 with the weights
+       after ModDown, where the microarchitecture counts none. A ROTSUM on
+       the reduced build at N = 2^12 with level 31, k = 20, dnum 4, R = 8 and
+       O = 9 then runs in two groups of 4 with 944 workspace limbs under one
+       reading and in three groups of 3 with 904 under the other. A ws_size
+       of at least 16,662,528 bytes and below 17,399,808 runs under one
+       reading and ends with CAPACITY under the other.
      - low
      - The interface reads 2 unless A or U, and 4 instead of 2 at N = 2^12,
        and works that ROTSUM as an example.
@@ -370,46 +368,45 @@ errors and reset, and found them to hold.
        bytes below, against the model's capacity rule.
    * - DR-27
      - A ROTSUM at 2^16 with n = 32, k = 12, dnum 3, R = 8, O = 8, RESCALE
-       and ct_out equal to ct_in runs in three groups and copied its input,
-       at 32 loads, 64 stores and 64 limbs (18.9 MB) of workspace. Its groups
-       store only to the outputs pool, and the rescale step writes the
-       outputs after all of the input is read, so no copy is needed. With
-       the weights after ModDown only the last group writes outputs, and an
-       output at the input's address needs no copy either. No result was
-       wrong.
+       and ct_out equal to ct_in runs in three groups, and the rule copied
+       its input at a cost of 32 loads, 64 stores and 64 limbs (18.9 MB) of
+       workspace. Its groups store only to the outputs pool, and the rescale
+       step writes the outputs after all of the input is read, so no copy is
+       needed. With the weights after ModDown only the last group writes
+       outputs, and an output at the input's address needs no copy either. No
+       result was wrong.
      - low
      - A call with RESCALE never copies. With the weights after ModDown or
        H = 1 a call copies only when an output meets the input and starts at
-       another address. Any other call copies when an output meets the
-       input.
+       another address. Any other call copies when an output meets the input.
      - Not built yet. That ROTSUM and an in-place ROTSUM with R = 9 and
-       O = 32, bit-exact, each with ws_size at the limbs it needs without
-       a copy. The expander unit test checks the decision against the
-       model for outputs at, across and beside the input.
+       O = 32, bit-exact, each with ws_size at the limbs it needs without a
+       copy. The expander unit test checks the decision against the model for
+       outputs at, across and beside the input.
    * - DR-28
-     - A keyed ROTSUM at 2^16 with n = 32, k = 12, dnum 3 and O = 32, whose
-       directory entries 0 to 2 have g = 1, runs in three groups, and group
-       0 holds only rotations by 0. The group walked the Q limbs as a call
-       without keys does, which loads c1[j] into a c1 slot, but a keyed call
-       has none.
+     - A keyed ROTSUM at 2^16 with n = 32, k = 12, dnum 3, R = 9 and O = 32,
+       whose directory entries 0 to 2 have g = 1, runs in three groups, and
+       group 0 holds only rotations by 0. The group walked the Q limbs as a
+       call without keys does, which loads c1[j] into a c1 slot, but a keyed
+       call has none.
      - low
      - In a keyed call such a group loads c1[j] into the slot of the digit
        that owns j. It makes no digits, so the slot is free.
      - Not built yet. That ROTSUM, bit-exact.
    * - DR-29
      - Every channel sum of a CONV group but the first runs in place in the
-       sum extent, streamed at 2^16 with n = 32, k = 12 and dnum 3. Its
-       loads of c0[j+1] and c1[j+1] named the region of its store of output
-       limb j, so they waited for that store's last write response, and the
-       loads queued behind them waited too. By estimate the read channel
-       idles for about 23,000 cycles at each Q limb, about 0.7 M cycles a
-       call. Only time is lost.
+       sum extent, and at 2^16 with n = 32, k = 12 and dnum 3 it runs
+       streamed. Its loads of c0[j+1] and c1[j+1] named the region of its
+       store of output limb j, so they waited for that store's last write
+       response, and the loads queued behind them waited too. By estimate the
+       read channel idles for about 23,000 cycles at each Q limb, about 0.7 M
+       cycles a call. Only time is lost.
      - low
-     - The sum extent gets a second region. A channel sum that runs
-       streamed in place loads under the region of the extent's current
-       value and stores under the other, so its loads wait only for the
-       stores of the call before it.
+     - The sum extent gets a second region. A channel sum that runs streamed
+       in place loads under the region of the extent's current value and
+       stores under the other, so its loads wait only for the stores of the
+       call before it.
      - Not built yet. That CONV, bit-exact, with its read-valid figure
        reported. The expander's checker asserts that a streamed channel sum
-       in place loads and stores under different regions, and that each
-       call loads under the region of the last call that wrote the extent.
+       in place loads and stores under different regions, and that each call
+       loads under the region of the last call that wrote the extent.
