@@ -890,9 +890,9 @@ three parts.
 The plusarg ``+ROTSUM_JOBS=1`` leaves out the row's other two jobs, which
 would take hours more on the netlists. They draw their random values after
 the first job, so the first job has the same inputs and expected outputs as
-in the RTL row. Its timing moves by a few cycles, because the ring holds
-fewer entries behind it. On the RTL of the freeze commit its record counts
-580,797 cycles alone and 580,789 with the other two behind it.
+in the RTL row. Its timing moves a little, because the ring holds fewer
+entries behind it. On commit 6b9973c its record counts 581,756 cycles alone
+and 581,431 with the other two behind it.
 
 In the two top-level runs the top level, its clock gates and the QREQn
 synchronizer stay RTL, and the macros take the models in
@@ -957,8 +957,9 @@ random traffic can reach. The sequencer, for example, never issues a
 micro-op there.
 
 Every run prints the checked outputs that it never drove high. The table
-lists them for the runs at commits b4464fc and 9429f6b, which agree. Note that ``qaccept_n`` is
-active low.
+lists them for the runs on commit 6b9973c, and the earlier runs at commits
+b4464fc and 9429f6b gave the same lists. Note that ``qaccept_n`` is active
+low.
 
 .. list-table:: Checked control outputs never driven high
    :header-rows: 1
@@ -1023,22 +1024,16 @@ active low.
 Results
 ~~~~~~~
 
-``make gate`` passes on commit 9429f6b, whose RTL is that of commit 1edc2ef,
-where the mover reports error responses at once. It ran in 1,549 s of wall
-time with the synthesis of the nine units, on three cores of the shared build
-machine. gate-top-rotsum took 1,356 s of wall time, 1,484 s of CPU time and
-1.47 GB, and its record again came after 580,797 cycles, with both outputs
-equal to the model. Every run gave the same never-high lists as the runs of
-commit b4464fc below.
+``make gate`` passes on commit 6b9973c, whose RTL is that of commit 774473b.
+It ran whole on one core of the shared build machine, which a second
+synthesis run also used, in 2,784 s of wall time and 2,400 s of CPU time. Of
+that, the synthesis of the nine units took 370 s of CPU time with a peak of
+1.9 GB (the sequencer).
 
-The runs below took the nine netlists synthesized from the RTL of commit
-b4464fc, with the macro models and the write check of commit a05386f.
-``make gate`` ran whole on one core of the shared build machine in 40
-minutes, with the netlists already built. CPU time is user and system time
-together, and memory is the simulator's peak resident size. The figures of
-``make gate-xstart`` are sums over its nine runs, and its peak is the largest
-of them (the sequencer). Wall time exceeds CPU time where the core was
-shared.
+CPU time in the table is user and system time together, and memory is the
+simulator's peak resident size. The figures of ``make gate-xstart`` are sums
+over its nine runs, and its peak is the largest of them (the sequencer). Wall
+time exceeds CPU time where the core was shared.
 
 .. list-table::
    :header-rows: 1
@@ -1051,35 +1046,29 @@ shared.
      - Peak memory
    * - ``make gate-xstart``
      - passed, all nine units
-     - 49 s
-     - 44 s
-     - 0.51 GB
+     - 39 s
+     - 38 s
+     - 0.53 GB
    * - ``make gate-top-regs``
      - passed
-     - 44 s
-     - 40 s
-     - 1.25 GB
+     - 39 s
+     - 38 s
+     - 1.31 GB
    * - ``make gate-top-rotsum``
-     - passed, both outputs equal to the model, record after 580,797 cycles
-       at 1,163,995 ns as in the RTL run of the same job
-     - 39 min
-     - 33 min
-     - 1.39 GB
+     - passed, both outputs equal to the model, record after 581,756 cycles
+       at 1,165,917 ns as in the RTL run of the same job
+     - 38 min
+     - 32 min
+     - 1.43 GB
 
-The RTL run of the same job (row top-red-rotsum with ``+ROTSUM_JOBS=1``)
-gave the same record on commit b4464fc. That commit changed how the
-scratchpad's port queue holds its rows but not its cycle behaviour, and the
-record is also the one of commit 503310e.
+The RTL run of the same job is row top-red-rotsum with ``+ROTSUM_JOBS=1``
+added to its line. On the same core and commit it passed with the same
+record, 581,756 cycles at 1,165,917 ns, in 66 s of wall time, 34 s of CPU
+time and 0.35 GB.
 
-An earlier run on the same netlists, with the previous macro models and no
-write check, also passed. It took 38 minutes with the synthesis of the nine
-units, of which the rotation sum took 31. The same target passed at commit
-503310e, before the change to the port queue, with the rotation sum in 28
-minutes. It also passed at commit 2d9a8e4 on the RTL of commit ee6722a (30
-minutes), before the mover's flush fix and the scratchpad's write-data
-select. On the RTL of commit 85c30ef the one-job rotation sum passed in 59
-minutes of wall time on a loaded machine, with its record after 577,334
-cycles as in the RTL row.
+The earlier runs at commits 9429f6b and b4464fc also passed. Their record
+came after 580,797 cycles, the count that the RTL run gave on their RTL. The
+RTL has changed since.
 
 Scratchpad proof
 ----------------
