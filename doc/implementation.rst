@@ -509,14 +509,17 @@ short of hold at BC once the detailed routes were extracted. With 40 ps it
 still lost up to 56 ps on a macro's write-data pin, so the scratchpad alone
 keeps 80 ps.
 
-The rows hold for the current RTL. The snk_cmd, snk_dma and sequencer rows
-were laid out from commit 496593c, where a transfer error wins over a later
-abort, and the snk_spad row from the RTL of commit b4464fc, whose
-scratchpad sources are those of the current commit, as below. The snk_ntt
-and snk_bconv rows were laid out from the RTL of commit 85c30ef and the
-snk_lanes, snk_auto and snk_pwr rows from that of commit ee6722a. None of
-these units' sources changed after those commits, and synthesis of each at
-commit b4464fc gives a netlist identical to the one laid out, byte for byte.
+The rows hold for the current RTL. After release 1.0 the reduced build's row
+fields narrowed from 16 to 15 bits, which changed every unit that carries a
+scratchpad row. The mover also came to drive its write data, strobes, last and
+read ready from registers, and the scratchpad's arbiter to rotate modulo its
+port count. Every unit but snk_cmd and snk_pwr was therefore laid out again
+from commit 6b9973c. The snk_cmd row was laid out from commit 496593c and the
+snk_pwr row from the RTL of commit ee6722a. The command unit's RTL has changed
+since only in where its record offsets are named and how one failure signal is
+written, and synthesis of both units at commit 6b9973c gives the same
+netlists, byte for byte, as at release 1.0 (commit ecdf796), whose rows they
+are.
 
 .. list-table:: Reduced build after routing (ps)
    :header-rows: 1
@@ -542,82 +545,82 @@ commit b4464fc gives a netlist identical to the one laid out, byte for byte.
      - 0
      - proved
    * - snk_seq_expand
-     - 49,953
-     - 154,589
-     - 59.2
-     - 92.8
-     - 685.7
-     - 29.7
+     - 49,659
+     - 154,934
+     - 54.1
+     - 91.8
+     - 686.6
+     - 34.0
      - 0
      - 0
      - proved from reset
    * - snk_seq_dispatch
-     - 259,699
-     - 873,631
-     - 492.2
-     - 48.4
-     - 660.9
-     - 22.7
+     - 255,200
+     - 878,771
+     - 387.4
+     - 57.8
+     - 607.0
+     - 29.1
      - 0
      - 0
      - proved from reset
    * - snk_dma
-     - 87,127
-     - 294,882
-     - 284.8
-     - 87.5
-     - 605.1
-     - 27.9
+     - 93,043
+     - 314,285
+     - 170.8
+     - 76.1
+     - 654.6
+     - 24.1
      - 0
      - 0
      - proved, two clocks
    * - snk_spad
-     - 54,688
-     - 2,288,179
-     - 75.7
-     - 90.2
-     - 555.1
-     - 21.2
+     - 54,586
+     - 2,334,551
+     - 59.6
+     - 98.6
+     - 545.1
+     - 25.6
      - 0
      - 0
      - proved
    * - snk_ntt
-     - 112,335
-     - 349,576
-     - 128.7
-     - 59.6
-     - 715.9
-     - 27.7
+     - 111,343
+     - 346,893
+     - 113.2
+     - 53.2
+     - 655.9
+     - 24.8
      - 0
      - 0
      - proved
    * - snk_lanes
-     - 78,375
-     - 251,814
-     - 131.6
-     - 94.6
-     - 755.9
-     - 27.6
+     - 78,303
+     - 252,268
+     - 133.4
+     - 86.7
+     - 748.1
+     - 24.9
      - 0
      - 0
      - proved
    * - snk_auto
-     - 4,449
-     - 16,628
-     - 675.0
-     - 101.7
-     - 761.3
-     - 38.6
+     - 4,384
+     - 16,362
+     - 688.5
+     - 92.1
+     - 767.5
+     - 38.1
      - 0
      - 0
      - proved
    * - snk_bconv
-     - 92,330
-     - 292,841
-     - 49.2
-     - 71.5
-     - 703.1
-     - 24.0
+     - 91,902
+     - 293,603
+     - 72.3
+     - 107.9
+     - 740.7
+     - 29.9
      - 0
      - 0
      - proved
@@ -634,18 +637,20 @@ commit b4464fc gives a netlist identical to the one laid out, byte for byte.
 
 The instance count holds the hold buffers, the clock tree and the fill and tap
 cells. Every unit reached GDS with every net routed and no
-violation in the router's DRC report.
+violation in the router's DRC report, each at its first attempt with the
+settings of ``syn/config.mk``.
 
-The runs below were made on the shared 8-core build machine beside other
-jobs, one layout at a time with three cores (``PNR_CORES=3``) and a proof with
-three threads. The power controller and the automorphism unit had one core
-each and ran beside the converter's proof. The snk_cmd and snk_dma rows of
-commit 496593c had two cores each (``PNR_CORES=2``) and a proof with four
-threads, beside the dispatcher's layout and a scratchpad layout under a load
-of about 17, so their wall times are long. The Makefile writes these figures
-to ``time.txt`` and ``eq_time.txt`` in the unit's layout folder. CPU time is
+The layouts of commit 6b9973c ran on four cores of the shared 8-core build
+machine, beside other jobs, under a load of about 10 to 17. Two layouts ran at
+a time, each with two cores (``PNR_CORES=2``), and each proof had four
+threads. The dispatcher's proof ran beside the NTT unit's layout and proof.
+The Makefile writes these figures to ``time.txt`` (the flow up to GDS) and
+``eq_time.txt`` (the proof alone) in the unit's layout folder. CPU time is
 user and system time together, and memory is the peak resident size of the
-largest single process.
+largest single process. The snk_cmd and snk_pwr rows keep the figures of their
+own layouts. The command unit then had two cores and a proof with four
+threads, beside other layouts under a load of about 17, and the power
+controller had one core.
 
 .. list-table:: Run time and memory of each layout and proof
    :header-rows: 1
@@ -666,54 +671,70 @@ largest single process.
      - 58
      - 36
      - 0.9
-   * - snk_dma
-     - 496593c
-     - 1,148
-     - 681
-     - 2.0
-     - 159
+   * - snk_seq_expand
+     - 6b9973c
+     - 295
+     - 387
+     - 1.1
      - 95
-     - 1.9
-   * - snk_spad
-     - b4464fc
-     - 861
-     - 2,017
-     - 5.9
-     - 29
-     - 70
-     - 1.4
-   * - snk_lanes
-     - ee6722a
-     - 670
-     - 737
-     - 1.8
-     - 63
+     - 157
+     - 1.6
+   * - snk_seq_dispatch
+     - 6b9973c
+     - 1,499
+     - 2,089
+     - 5.5
+     - 1,034
+     - 1,848
+     - 6.4
+   * - snk_dma
+     - 6b9973c
+     - 463
+     - 658
+     - 2.1
+     - 79
      - 118
-     - 1.7
+     - 2.1
+   * - snk_spad
+     - 6b9973c
+     - 1,434
+     - 1,780
+     - 6.0
+     - 39
+     - 73
+     - 1.5
    * - snk_ntt
-     - 85c30ef
-     - 1,389
-     - 900
+     - 6b9973c
+     - 868
+     - 831
      - 2.3
-     - 549
-     - 291
+     - 153
+     - 253
      - 2.4
-   * - snk_bconv
-     - 85c30ef
-     - 1,074
-     - 834
-     - 2.0
-     - 328
-     - 142
+   * - snk_lanes
+     - 6b9973c
+     - 487
+     - 648
      - 1.8
+     - 72
+     - 112
+     - 1.7
    * - snk_auto
-     - ee6722a
-     - 219
-     - 77
+     - 6b9973c
+     - 71
+     - 84
      - 0.4
+     - 4
      - 8
-     - 6
      - 0.2
+   * - snk_bconv
+     - 6b9973c
+     - 489
+     - 756
+     - 2.0
+     - 84
+     - 135
+     - 1.9
    * - snk_pwr
      - ee6722a
      - 204
@@ -728,10 +749,9 @@ macros, which ``syn/spad_macros.tcl`` places itself. Each half-bank is a
 strip of four columns whose two row macros face each other across an 8 um
 pin channel. The strips sit two deep on each side of a free middle corridor,
 which takes the ports, the arbiter and the return path, with 2 um between
-stacked strips. The scratchpad keeps a hold margin of 80 ps. Its row was
-laid out from the RTL of commit b4464fc with the layout settings of commit
-49228fb (``make pnr PNR_UNITS=snk_spad``, ``PNR_CORES=4``). The scratchpad's
-sources are the same at the current commit.
+stacked strips. The scratchpad keeps a hold margin of 80 ps. Its worst setup
+path at WC runs between two write ports' queues, from
+``g_port[1].u_port.entry_target[7]`` to ``g_port[3].u_port.entry_wait[30]``.
 
 It took three layouts to get there. On the RTL of commit 503310e the grant
 popped a write port's queue by shifting its 2,304-bit entries, and the path
@@ -746,27 +766,25 @@ repair there had stopped at its 40 ps margin on global-route estimates,
 with at least 193 ps of setup slack on the same pins, so the margin and not
 setup limited it. The second layout, with the scratchpad's own macro
 placement, left 330 router violations where the strips of two banks
-touched. The third, with the strips spaced, is the row above.
+touched. The third, with the strips spaced, is the placement still in use.
 
-On the RTL of commit 693b3c3 the NTT unit missed setup at WC by 5.5 ps, on
-the path from ``op_log_n[2]`` to the output ``spad_rd.req_row_b[15]``. On the
-frozen RTL it closes with 128.7 ps and no change to the request port. Its
-worst setup path now lies inside a butterfly's multiplier, from
-``g_butterfly[0].u_butterfly.u_lane_mul.s1_hi[0]`` to ``s2_x[71]``.
+The NTT unit's worst setup path at WC lies inside a butterfly's multiplier,
+from ``g_butterfly[1].u_butterfly.pre_factor[18]`` to
+``g_butterfly[1].u_butterfly.u_lane_mul.s1_hi[53]``.
 
 The sequencer is laid out and proved as its two halves, snk_seq_expand and
 snk_seq_dispatch, each as a unit of its own from the same ``syn/config.mk``
 and SDC, because the proof of the whole sequencer gave no answer within
 budgets of 24, 45 and 19 minutes, the last two while it was still reading the
-two designs. At commit 496593c the expander synthesizes to 49,953 cells with
-8,966 registers and the dispatcher to 259,699 cells with 67,109 registers.
+two designs. At commit 6b9973c the expander synthesizes to 49,659 cells with
+8,925 registers and the dispatcher to 255,200 cells with 66,113 registers.
 snk_seq adds no logic
 between them. Its RTL instantiates the two and joins them through
 ``snk_seq_if``, which holds signals and modports alone. ``make pnr``
 checks this on a netlist too. It synthesizes snk_seq with both halves as black
 boxes and fails unless the netlist holds the two instances and nothing else,
 with no cell and no assignment (``$(BUILD)/syn/reduced/snk_seq_wiring``). At
-commit 496593c it holds the two instances and the 487 nets between them.
+commit 6b9973c it holds the two instances and the 481 nets between them.
 
 Synthesis re-encodes the halves' state machines, so both proofs start the two
 designs from two cycles of reset (``UNIT_RESET_snk_seq_expand`` and
@@ -801,67 +819,37 @@ half assumes at its input.
      - Through slack
      - Input slack
      - Joined slack
-   * - ``idle``, dispatcher to expander (worst)
-     - 492.2
+   * - ``prime_we``, expander to dispatcher (worst)
+     - 624.7
      -
-     - 685.8
-     - 339.2
-   * - ``prime_we``, expander to dispatcher
-     - 610.8
+     - 443.3
+     - 229.2
+   * - ``idle``, dispatcher to expander
+     - 387.4
      -
-     - 637.0
-     - 409.0
+     - 841.5
+     - 390.1
    * - ``flush`` to ``uop_ready``, expander to dispatcher and back
-     - 531.4
-     - 551.6
-     - 1,151.2
-     - 556.6
+     - 516.4
+     - 529.3
+     - 1,193.7
+     - 561.8
 
-The figures are those of commit 496593c. The dispatcher's ``idle`` comes from
-its units' busy flags (``store_uop.busy`` on the worst path), and the
-expander takes it into its layer walker (``u_layer.kernel_out_addr``). The
-path to the expander's ``prime_we`` starts at the context read port
-(``rd.rsp_valid``), an input of snk_seq, so its sum keeps the SDC's budget at
-that port, as a layout of the whole unit would. The join covers 458 crossings
-with a timed path, the path back through the dispatcher included. The other
-30 bits are bits of ``uop`` tied to constants. On commit 85c30ef the worst
-joined slack was 186.3 ps, on ``prime_we``.
+The figures are those of commit 6b9973c. The path to the dispatcher's
+``prime_we`` input starts at the context read port (``rd.rsp_valid``), an
+input of snk_seq, and ends in the scoreboard (``u_scoreboard.queue_count``).
+Its sum keeps the SDC's budget at that port, as a layout of the whole unit
+would. The dispatcher's ``idle`` comes from its units' busy flags
+(``ntt_uop.busy`` on the worst path), and the expander takes it into its
+layer walker (``u_layer.kernel_out_addr``). The expander's worst output is a
+bit of ``prime_data``, which also comes from the context read port. The join
+covers 453 crossings with a timed path, the path back through the dispatcher
+included. The other 29 bits are bits of ``uop`` tied to constants.
 
-The sequencer's two rows were laid out on the RTL and constraints of commit
-496593c with ``PNR_CORES=2``, beside the other layouts of that commit and a
-scratchpad layout, under a load of about 17, so the run times below say
-little about the tools' speed. The proof times are the equivalence check
-alone. The first runs of both
-proofs were ended, unfinished, with the shell that had started them, and the
-times below are those of the second runs.
-
-.. list-table:: Run times of the sequencer's halves
-   :header-rows: 1
-
-   * - Step
-     - Wall time
-     - CPU time
-     - Peak memory
-   * - Layout and checks of snk_seq_dispatch
-     - 51 min
-     - 2,075 s
-     - 5.6 GB
-   * - Proof of snk_seq_dispatch after routing
-     - 13.7 min
-     - 1,506 s
-     - 6.5 GB
-   * - Layout and checks of snk_seq_expand
-     - 29 min
-     - 440 s
-     - 1.1 GB
-   * - Proof of snk_seq_expand after routing
-     - 3.0 min
-     - 207 s
-     - 1.5 GB
-
-The dispatcher grows from 259,699 cells to 873,631 instances. The resizer
-inserted 221,859 hold buffers, nearly all in the repairs after clock tree
-synthesis, and the clock tree and the fill and tap cells make up the rest.
+The dispatcher grows from 255,200 cells to 878,771 instances. The resizer
+inserted 221,394 hold buffers, all but 981 of them in the two repairs after
+clock tree synthesis, and the clock tree and the fill and tap cells make up
+the rest.
 
 The mover has a second clock port, ``clk_dp``, its gated datapath clock. The
 SDC defines it as a clock of the same period when the port exists, and the
