@@ -514,7 +514,10 @@ fields narrowed from 16 to 15 bits, which changed every unit that carries a
 scratchpad row. The mover also came to drive its write data, strobes, last and
 read ready from registers, and the scratchpad's arbiter to rotate modulo its
 port count. Every unit but snk_cmd and snk_pwr was therefore laid out again
-from commit 6b9973c. The snk_cmd row was laid out from commit 496593c and the
+from commit 6b9973c. The expander was laid out once more from commit 7202818,
+after its workspace limb indices were widened to 13 bits. At that commit
+every other unit, and snk_seq with both halves as black boxes, synthesizes to
+the same netlist as at 6b9973c, byte for byte. The snk_cmd row was laid out from commit 496593c and the
 snk_pwr row from the RTL of commit ee6722a. The command unit's RTL has changed
 since only in where its record offsets are named and how one failure signal is
 written, and synthesis of both units at commit 6b9973c gives the same
@@ -545,12 +548,12 @@ are.
      - 0
      - proved
    * - snk_seq_expand
-     - 49,659
-     - 154,934
-     - 54.1
-     - 91.8
-     - 686.6
-     - 34.0
+     - 49,752
+     - 153,644
+     - 32.7
+     - 80.6
+     - 683.0
+     - 30.0
      - 0
      - 0
      - proved from reset
@@ -650,7 +653,8 @@ user and system time together, and memory is the peak resident size of the
 largest single process. The snk_cmd and snk_pwr rows keep the figures of their
 own layouts. The command unit then had two cores and a proof with four
 threads, beside other layouts under a load of about 17, and the power
-controller had one core.
+controller had one core. The expander's layout of commit 7202818 had two
+cores shared with other runs and a proof with two threads.
 
 .. list-table:: Run time and memory of each layout and proof
    :header-rows: 1
@@ -672,13 +676,13 @@ controller had one core.
      - 36
      - 0.9
    * - snk_seq_expand
-     - 6b9973c
-     - 295
-     - 387
+     - 7202818
+     - 823
+     - 353
      - 1.1
-     - 95
-     - 157
-     - 1.6
+     - 436
+     - 165
+     - 1.3
    * - snk_seq_dispatch
      - 6b9973c
      - 1,499
@@ -776,7 +780,7 @@ The sequencer is laid out and proved as its two halves, snk_seq_expand and
 snk_seq_dispatch, each as a unit of its own from the same ``syn/config.mk``
 and SDC, because the proof of the whole sequencer gave no answer within
 budgets of 24, 45 and 19 minutes, the last two while it was still reading the
-two designs. At commit 6b9973c the expander synthesizes to 49,659 cells with
+two designs. At commit 7202818 the expander synthesizes to 49,752 cells with
 8,925 registers and the dispatcher to 255,200 cells with 66,113 registers.
 snk_seq adds no logic
 between them. Its RTL instantiates the two and joins them through
@@ -784,7 +788,7 @@ between them. Its RTL instantiates the two and joins them through
 checks this on a netlist too. It synthesizes snk_seq with both halves as black
 boxes and fails unless the netlist holds the two instances and nothing else,
 with no cell and no assignment (``$(BUILD)/syn/reduced/snk_seq_wiring``). At
-commit 6b9973c it holds the two instances and the 481 nets between them.
+commit 7202818 it holds the two instances and the 481 nets between them.
 
 Synthesis re-encodes the halves' state machines, so both proofs start the two
 designs from two cycles of reset (``UNIT_RESET_snk_seq_expand`` and
@@ -819,30 +823,35 @@ half assumes at its input.
      - Through slack
      - Input slack
      - Joined slack
-   * - ``prime_we``, expander to dispatcher (worst)
-     - 624.7
-     -
-     - 443.3
-     - 229.2
-   * - ``idle``, dispatcher to expander
+   * - ``idle``, dispatcher to expander (worst)
      - 387.4
      -
-     - 841.5
-     - 390.1
+     - 539.4
+     - 88.0
+   * - ``prime_we``, expander to dispatcher
+     - 636.5
+     -
+     - 443.3
+     - 241.0
    * - ``flush`` to ``uop_ready``, expander to dispatcher and back
-     - 516.4
+     - 374.5
      - 529.3
-     - 1,193.7
-     - 561.8
+     - 1,200.2
+     - 426.4
 
-The figures are those of commit 6b9973c. The path to the dispatcher's
+The figures are those of commit 7202818. The dispatcher's ``idle`` comes
+from its units' busy flags (``ntt_uop.busy`` on the worst path), and the
+expander takes it into its layer walker (``u_layer.kernel_out_addr``). At
+commit 6b9973c that input had 841.5 ps of slack and the join 390.1 ps.
+Synthesis of the widened expander rebuilt the logic from ``idle`` into
+``kernel_out_addr`` with two more gate levels, and the layout added four hold
+buffers on it, so the join keeps 88.0 ps, the least margin between the halves
+so far. The path to the dispatcher's
 ``prime_we`` input starts at the context read port (``rd.rsp_valid``), an
 input of snk_seq, and ends in the scoreboard (``u_scoreboard.queue_count``).
 Its sum keeps the SDC's budget at that port, as a layout of the whole unit
-would. The dispatcher's ``idle`` comes from its units' busy flags
-(``ntt_uop.busy`` on the worst path), and the expander takes it into its
-layer walker (``u_layer.kernel_out_addr``). The expander's worst output is a
-bit of ``prime_data``, which also comes from the context read port. The join
+would. The expander's worst output is a bit of ``uop`` from its FIFO's read
+pointer. The join
 covers 453 crossings with a timed path, the path back through the dispatcher
 included. The other 29 bits are bits of ``uop`` tied to constants.
 
@@ -945,8 +954,8 @@ random traffic can reach. The sequencer, for example, never issues a
 micro-op there.
 
 Every run prints the checked outputs that it never drove high. The table
-lists them for the runs on commit 6b9973c, and the earlier runs at commits
-b4464fc and 9429f6b gave the same lists. Note that ``qaccept_n`` is active
+lists them for the runs on commits 7202818 and 6b9973c, and the earlier runs
+at commits b4464fc and 9429f6b gave the same lists. Note that ``qaccept_n`` is active
 low.
 
 .. list-table:: Checked control outputs never driven high
@@ -1012,11 +1021,13 @@ low.
 Results
 ~~~~~~~
 
-``make gate`` passes on commit 6b9973c, whose RTL is that of commit 774473b.
-It ran whole on one core of the shared build machine, which a second
-synthesis run also used, in 2,784 s of wall time and 2,400 s of CPU time. Of
-that, the synthesis of the nine units took 370 s of CPU time with a peak of
-1.9 GB (the sequencer).
+``make gate`` passes on commit 7202818, whose RTL is that of the widened
+workspace limb indices. With the netlists already built it ran on two cores
+of the shared build machine, which other long runs also used, in 1,841 s of
+wall time and 1,367 s of CPU time. It also passed on commit 6b9973c, whose
+netlists differ only in the sequencer, in 2,784 s of wall time and 2,400 s
+of CPU time with the synthesis of the nine units on one shared core. That
+synthesis took 370 s of CPU time with a peak of 1.9 GB (the sequencer).
 
 CPU time in the table is user and system time together, and memory is the
 simulator's peak resident size. The figures of ``make gate-xstart`` are sums
@@ -1034,25 +1045,27 @@ time exceeds CPU time where the core was shared.
      - Peak memory
    * - ``make gate-xstart``
      - passed, all nine units
-     - 39 s
-     - 38 s
-     - 0.53 GB
+     - 113 s
+     - 45 s
+     - 0.59 GB
    * - ``make gate-top-regs``
      - passed
-     - 39 s
-     - 38 s
-     - 1.31 GB
+     - 44 s
+     - 12 s
+     - 1.06 GB
    * - ``make gate-top-rotsum``
      - passed, both outputs equal to the model, record after 581,756 cycles
        at 1,165,917 ns as in the RTL run of the same job
-     - 38 min
-     - 32 min
-     - 1.43 GB
+     - 28 min
+     - 22 min
+     - 1.45 GB
 
 The RTL run of the same job is row top-red-rotsum with ``+ROTSUM_JOBS=1``
-added to its line. On the same core and commit it passed with the same
-record, 581,756 cycles at 1,165,917 ns, in 66 s of wall time, 34 s of CPU
-time and 0.35 GB.
+added to its line. On the same cores and commit it passed with the same
+record, 581,756 cycles at 1,165,917 ns, in 103 s of wall time, 52 s of CPU
+time and 0.41 GB. It gives the same record on commit 6b9973c, so the wider
+indices do not move this job. The register test's CPU time was 38 s in the
+run on commit 6b9973c, and the cause of the difference was not looked for.
 
 The earlier runs at commits 9429f6b and b4464fc also passed. Their record
 came after 580,797 cycles, the count that the RTL run gave on their RTL. The
