@@ -74,8 +74,9 @@ Micro-ops
 A micro-op (``uop_t`` in the package) names its unit and operation, a prime
 index, the ring degree, a row range within the limb, up to four source and two
 destination operands, a Galois element, a 36-bit immediate, a count and a
-memory address. Each operand carries a scoreboard region, the first scratchpad
-row of its limb and a last-read mark. When a micro-op issues, the dispatcher
+memory address. Each operand carries a 7-bit scoreboard region, the first
+scratchpad row of its limb, a last-read mark and a block mark. Only the
+streamed placement sets the block mark (section "Block ring"). When a micro-op issues, the dispatcher
 attaches the constants of its prime (q, the Barrett constant, the root and its
 inverse, and N^-1) and a tag, so the units hold no prime table of their own.
 

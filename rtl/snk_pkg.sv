@@ -31,7 +31,7 @@ package snk_pkg;
   // the build, and each unit uses the low spad_row_bits() of them.
   localparam int unsigned SpadRowW = $clog2(MaxSpadRows);
   localparam int unsigned LimbRowW = 14;
-  localparam int unsigned RegionW = 6;
+  localparam int unsigned RegionW = 7;
   localparam int unsigned NumRegions = 1 << RegionW;
   localparam int unsigned WakeCycles = 16;
 
@@ -101,11 +101,14 @@ package snk_pkg;
 
   // Base converter operations
   localparam logic [3:0] BconvOpConvert = 4'd0;
+  localparam logic [3:0] BconvOpAccumulate = 4'd1;
 
-  // One operand of a micro-op: a scoreboard region and its first scratchpad row
+  // One operand of a micro-op: a scoreboard region and its first scratchpad
+  // row. A block operand is one block of BlockCoeffs at its row.
   typedef struct packed {
     logic                valid;
     logic                last_read;
+    logic                block;
     logic [RegionW-1:0]  region;
     logic [SpadRowW-1:0] row;
   } operand_t;

@@ -15,24 +15,29 @@ package snk_seq_expand_pkg;
   localparam int unsigned LogScaleW = 48;
 
   // Scratchpad pools of the plan
-  localparam int unsigned PoolIdxW = 4;
-  localparam logic [PoolIdxW-1:0] PoolTmp = 4'd0;
-  localparam logic [PoolIdxW-1:0] PoolScratch = 4'd1;
-  localparam logic [PoolIdxW-1:0] PoolC0 = 4'd2;
-  localparam logic [PoolIdxW-1:0] PoolC1 = 4'd3;
-  localparam logic [PoolIdxW-1:0] PoolCoef = 4'd4;
-  localparam logic [PoolIdxW-1:0] PoolTable = 4'd5;
-  localparam logic [PoolIdxW-1:0] PoolDigit = 4'd6;
-  localparam logic [PoolIdxW-1:0] PoolRing = 4'd7;
-  localparam logic [PoolIdxW-1:0] PoolTemp = 4'd8;
-  localparam logic [PoolIdxW-1:0] PoolAccQ = 4'd9;
-  localparam logic [PoolIdxW-1:0] PoolAccP = 4'd10;
-  localparam logic [PoolIdxW-1:0] PoolOut = 4'd11;
-  localparam logic [PoolIdxW-1:0] PoolNttOut = 4'd12;
-  localparam logic [PoolIdxW-1:0] PoolStore = 4'd13;
-  localparam logic [PoolIdxW-1:0] PoolRcoef = 4'd14;
-  localparam logic [PoolIdxW-1:0] PoolModDown = 4'd15;
-  localparam int unsigned NumPools = 16;
+  localparam int unsigned PoolIdxW = 5;
+  localparam logic [PoolIdxW-1:0] PoolTmp = 5'd0;
+  localparam logic [PoolIdxW-1:0] PoolScratch = 5'd1;
+  localparam logic [PoolIdxW-1:0] PoolC0 = 5'd2;
+  localparam logic [PoolIdxW-1:0] PoolC1 = 5'd3;
+  localparam logic [PoolIdxW-1:0] PoolCoef = 5'd4;
+  localparam logic [PoolIdxW-1:0] PoolTable = 5'd5;
+  localparam logic [PoolIdxW-1:0] PoolDigit = 5'd6;
+  localparam logic [PoolIdxW-1:0] PoolRing = 5'd7;
+  localparam logic [PoolIdxW-1:0] PoolTemp = 5'd8;
+  localparam logic [PoolIdxW-1:0] PoolAccQ = 5'd9;
+  localparam logic [PoolIdxW-1:0] PoolAccP = 5'd10;
+  localparam logic [PoolIdxW-1:0] PoolOut = 5'd11;
+  localparam logic [PoolIdxW-1:0] PoolNttOut = 5'd12;
+  localparam logic [PoolIdxW-1:0] PoolStore = 5'd13;
+  localparam logic [PoolIdxW-1:0] PoolRcoef = 5'd14;
+  localparam logic [PoolIdxW-1:0] PoolModDown = 5'd15;
+  localparam logic [PoolIdxW-1:0] PoolSource = 5'd16;
+  localparam logic [PoolIdxW-1:0] PoolPartialUp = 5'd17;
+  localparam logic [PoolIdxW-1:0] PoolPartialDown = 5'd18;
+  localparam int unsigned NumPools = 19;
+  // The resident and spilled walks place the first 16
+  localparam int unsigned NumResidentPools = 16;
 
   // Conversion table slots: ModUp per digit, then ModDown, then rescale
   localparam int unsigned NumTables = MaxDigits + 2;
@@ -41,30 +46,38 @@ package snk_seq_expand_pkg;
   localparam int unsigned TableEntries = 8;
 
   // Scoreboard regions
-  localparam logic [RegionW-1:0] RegC0 = 6'd0;
-  localparam logic [RegionW-1:0] RegC1 = 6'd1;
-  localparam logic [RegionW-1:0] RegCoef = 6'd2;
-  localparam logic [RegionW-1:0] RegTable = 6'd3;
-  localparam logic [RegionW-1:0] RegTmp = 6'd4;  // two, one a slot
-  localparam logic [RegionW-1:0] RegScratch = 6'd6;
-  localparam logic [RegionW-1:0] RegNttOut = 6'd7;  // two
-  localparam logic [RegionW-1:0] RegRcoef = 6'd9;
-  localparam logic [RegionW-1:0] RegStore = 6'd10;  // two
-  localparam logic [RegionW-1:0] RegDigit = 6'd12;  // buffer * MaxDigits + digit
-  localparam logic [RegionW-1:0] RegRing = 6'd20;  // set * RingSetMax + slot
-  localparam logic [RegionW-1:0] RegWsKernel = 6'd44;
-  localparam logic [RegionW-1:0] RegWsSum = 6'd45;
-  localparam logic [RegionW-1:0] RegWsPlaced = 6'd46;
-  localparam logic [RegionW-1:0] RegWsLayer = 6'd47;  // two, z and its next value
-  localparam logic [RegionW-1:0] RegWsCoef = 6'd49;
-  localparam logic [RegionW-1:0] RegWsAccP = 6'd50;
-  localparam logic [RegionW-1:0] RegWsOut = 6'd51;
-  localparam logic [RegionW-1:0] RegTemp = 6'd52;  // set * 2 + polynomial
-  localparam logic [RegionW-1:0] RegAccQ = 6'd56;  // buffer * 2 + polynomial
-  localparam logic [RegionW-1:0] RegAccP = 6'd60;
-  localparam logic [RegionW-1:0] RegOut = 6'd61;
-  localparam logic [RegionW-1:0] RegRescaleTable = 6'd62;
-  localparam logic [RegionW-1:0] RegModDown = 6'd63;
+  localparam logic [RegionW-1:0] RegC0 = 7'd0;
+  localparam logic [RegionW-1:0] RegC1 = 7'd1;
+  localparam logic [RegionW-1:0] RegCoef = 7'd2;
+  localparam logic [RegionW-1:0] RegTable = 7'd3;
+  localparam logic [RegionW-1:0] RegTmp = 7'd4;  // two, one a slot
+  localparam logic [RegionW-1:0] RegScratch = 7'd6;
+  localparam logic [RegionW-1:0] RegNttOut = 7'd7;  // two
+  localparam logic [RegionW-1:0] RegRcoef = 7'd9;
+  localparam logic [RegionW-1:0] RegStore = 7'd10;  // two
+  localparam logic [RegionW-1:0] RegDigit = 7'd12;  // buffer * MaxDigits + digit
+  localparam logic [RegionW-1:0] RegRing = 7'd20;  // set * RingSetMax + slot
+  localparam logic [RegionW-1:0] RegWsKernel = 7'd44;
+  localparam logic [RegionW-1:0] RegWsSum = 7'd45;
+  localparam logic [RegionW-1:0] RegWsPlaced = 7'd46;
+  localparam logic [RegionW-1:0] RegWsLayer = 7'd47;  // two, z and its next value
+  localparam logic [RegionW-1:0] RegWsCoef = 7'd49;
+  localparam logic [RegionW-1:0] RegWsAccP = 7'd50;
+  localparam logic [RegionW-1:0] RegWsOut = 7'd51;
+  localparam logic [RegionW-1:0] RegTemp = 7'd52;  // set * 2 + polynomial
+  localparam logic [RegionW-1:0] RegAccQ = 7'd56;  // buffer * 2 + polynomial
+  localparam logic [RegionW-1:0] RegAccP = 7'd60;
+  localparam logic [RegionW-1:0] RegOut = 7'd61;
+  localparam logic [RegionW-1:0] RegRescaleTable = 7'd62;
+  localparam logic [RegionW-1:0] RegModDown = 7'd63;
+
+  // Regions of the streamed placement
+  localparam logic [RegionW-1:0] RegSource = 7'd64;  // two, one a slot
+  localparam logic [RegionW-1:0] RegPartialUp = 7'd66;
+  localparam logic [RegionW-1:0] RegPartialDown = 7'd67;
+  localparam logic [RegionW-1:0] RegWsDigit = 7'd68;
+  localparam logic [RegionW-1:0] RegWsCopy = 7'd69;
+  localparam logic [RegionW-1:0] RegWsSumNext = 7'd70;
 
   // Steps of the key-switch limb loop
   typedef enum logic [3:0] {
@@ -204,6 +217,7 @@ package snk_seq_expand_pkg;
   function automatic operand_t operand(input logic [RegionW-1:0] region,
                                        input logic [SpadRowW-1:0] row, input logic last_read);
     operand_t value;
+    value = '0;
     value.valid = 1'b1;
     value.last_read = last_read;
     value.region = region;

@@ -90,24 +90,24 @@ module snk_seq_plan
   always_comb begin
     align_before = 1'b0;
     case (walk)
-      4'd0:  pool = PoolTmp;
-      4'd1:  pool = PoolC0;
-      4'd2:  pool = PoolC1;
-      4'd3:  pool = PoolTable;
-      4'd4:  pool = PoolRing;
-      4'd5:  pool = PoolTemp;
-      4'd6:  pool = PoolAccQ;
-      4'd7:  pool = PoolOut;
-      4'd8:  pool = PoolStore;
-      4'd9:  pool = PoolModDown;
-      4'd10: begin
+      5'd0:  pool = PoolTmp;
+      5'd1:  pool = PoolC0;
+      5'd2:  pool = PoolC1;
+      5'd3:  pool = PoolTable;
+      5'd4:  pool = PoolRing;
+      5'd5:  pool = PoolTemp;
+      5'd6:  pool = PoolAccQ;
+      5'd7:  pool = PoolOut;
+      5'd8:  pool = PoolStore;
+      5'd9:  pool = PoolModDown;
+      5'd10: begin
         pool = PoolCoef;
         align_before = 1'b1;
       end
-      4'd11: pool = PoolDigit;
-      4'd12: pool = PoolAccP;
-      4'd13: pool = PoolNttOut;
-      4'd14: pool = PoolRcoef;
+      5'd11: pool = PoolDigit;
+      5'd12: pool = PoolAccP;
+      5'd13: pool = PoolNttOut;
+      5'd14: pool = PoolRcoef;
       default: begin
         pool = PoolScratch;
         align_before = 1'b1;
@@ -119,27 +119,27 @@ module snk_seq_plan
     if (spill) begin
       align_before = 1'b0;
       case (walk)
-        4'd0:  pool = PoolTmp;
-        4'd1:  pool = PoolOut;
-        4'd2:  pool = PoolC0;
-        4'd3:  pool = PoolC1;
-        4'd4:  pool = PoolTable;
-        4'd5:  pool = PoolRing;
-        4'd6:  pool = PoolTemp;
-        4'd7:  pool = PoolAccQ;
-        4'd8:  pool = PoolStore;
-        4'd9:  pool = PoolModDown;
-        4'd10: pool = PoolCoef;
-        4'd11: pool = PoolAccP;
-        4'd12: begin
+        5'd0:  pool = PoolTmp;
+        5'd1:  pool = PoolOut;
+        5'd2:  pool = PoolC0;
+        5'd3:  pool = PoolC1;
+        5'd4:  pool = PoolTable;
+        5'd5:  pool = PoolRing;
+        5'd6:  pool = PoolTemp;
+        5'd7:  pool = PoolAccQ;
+        5'd8:  pool = PoolStore;
+        5'd9:  pool = PoolModDown;
+        5'd10: pool = PoolCoef;
+        5'd11: pool = PoolAccP;
+        5'd12: begin
           pool = PoolScratch;
           align_before = shares_source_bank;
         end
-        4'd13: begin
+        5'd13: begin
           pool = PoolDigit;
           align_before = 1'b1;
         end
-        4'd14: pool = PoolNttOut;
+        5'd14: pool = PoolNttOut;
         default: pool = PoolRcoef;
       endcase
     end
@@ -210,7 +210,7 @@ module snk_seq_plan
           if (walk == PoolW'(1)) begin
             source_end <= end_slot;
           end
-          if (walk == PoolW'(NumPools - 1)) begin
+          if (walk == PoolW'(NumResidentPools - 1)) begin
             state <= PlanCheck;
           end else begin
             walk <= walk + 1'b1;

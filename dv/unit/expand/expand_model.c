@@ -208,11 +208,12 @@ static int cur_unit, cur_op, cur_prime;
 enum { UNIT_DMA_RD, UNIT_DMA_WR, UNIT_NTT, UNIT_LANES, UNIT_BCONV };
 
 typedef struct {
-  int valid, last, region, row;
+  int valid, last, block, region, row;
 } operand_t;
 
 static operand_t unpack_operand(int word) {
-  operand_t o = {(word >> 31) & 1, (word >> 30) & 1, (word >> 24) & 0x3f, word & 0xffffff};
+  operand_t o = {(word >> 31) & 1, (word >> 30) & 1, (word >> 29) & 1, (word >> 22) & 0x7f,
+                 word & 0x3fffff};
   return o;
 }
 
@@ -249,7 +250,7 @@ static void write_rows(int row, int first, int count, const u64 *in) {
 
 // Region liveness as the scoreboard keeps it: a write makes a region live, a
 // read marked last kills it unless the same micro-op rewrites it unmarked
-#define NUM_REGIONS 64
+#define NUM_REGIONS 128
 static int live[NUM_REGIONS];
 
 static void track_liveness(const operand_t *src, const operand_t *dst) {
@@ -288,6 +289,11 @@ int exp_uop(int unit, int op, int prime, int log_n, int first_row, int num_rows,
   cur_prime = prime;
   if (flushed) uops_after_flush++;
   track_liveness(src, dst);
+  // Block operands are not interpreted yet, so a micro-op that names one fails
+  for (int k = 0; k < 6; k++) {
+    const operand_t *o = k < 4 ? &src[k] : &dst[k - 4];
+    if (o->valid && o->block) FAIL("micro-op %d names a block operand, which the interpreter does not take", uops_seen);
+  }
   if (!filled_valid[prime]) FAIL("micro-op %d (unit %d, op %d) names prime %d before the table holds it", uops_seen, unit, op, prime);
   u64 q = filled[prime].q;
   if (first_row + num_rows > rows || num_rows <= 0) FAIL("row range %d+%d outside the limb", first_row, num_rows);

@@ -168,9 +168,9 @@ module tb_expand #(
   int in_flight;
   bit uop_failed;
 
-  // The model reads the row from the low 24 bits, wider than any build's row field
+  // The model reads the row from the low 22 bits, wider than any build's row field
   function automatic int pack_operand(operand_t value);
-    return {value.valid, value.last_read, value.region, 24'(value.row)};
+    return {value.valid, value.last_read, value.block, value.region, 22'(value.row)};
   endfunction
 
   always_ff @(posedge clk) begin

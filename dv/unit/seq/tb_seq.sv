@@ -429,6 +429,7 @@ module tb #(
 
   function automatic operand_t make_operand(input int unsigned region, input bit last);
     operand_t operand;
+    operand = '0;
     operand.valid = 1'b1;
     operand.last_read = last;
     operand.region = RegionW'(region);
