@@ -145,6 +145,7 @@ module snk_seq_dispatch
   logic     [   LimbShiftW-1:0]            limb_shift;
   logic     [        SpanW-1:0]            limb_rows;
   logic     [        SpanW-1:0]            source_rows;
+  logic     [        SpanW-1:0]            block_rows;
   logic     [NumSrc+NumDst-1:0][BANKS-1:0] operand_banks;
   pending_t                                entry_pending;
   logic     [        BANKS-1:0]            entry_banks;
@@ -157,23 +158,31 @@ module snk_seq_dispatch
     limb_rows = SpanW'(1) << limb_shift;
   end
 
-  // A conversion reads its count source limbs from one base row
+  // A converting micro-op reads its count source limbs from one base row, and
+  // an accumulating one reads a single limb. A block operand covers the
+  // micro-op's rows from its own row.
   always_comb begin
     source_rows = limb_rows;
-    if ((entry_uop.unit == UNIT_BCONV) && (entry_uop.count > 6'd1)) begin
+    if ((entry_uop.unit == UNIT_BCONV) && (entry_uop.op == BconvOpConvert) &&
+        (entry_uop.count > 6'd1)) begin
       source_rows = SpanW'(entry_uop.count) << limb_shift;
     end
+    block_rows = SpanW'(entry_uop.num_rows);
 
     for (int k = 0; k < NumSrc; k++) begin
       operand_banks[k] = '0;
       if (entry_uop.src[k].valid) begin
-        operand_banks[k] = bank_span(entry_uop.src[k].row, (k == 0) ? source_rows : limb_rows);
+        operand_banks[k] = bank_span(
+          entry_uop.src[k].row,
+          entry_uop.src[k].block ? block_rows : (k == 0) ? source_rows : limb_rows
+        );
       end
     end
     for (int j = 0; j < NumDst; j++) begin
       operand_banks[NumSrc+j] = '0;
       if (entry_uop.dst[j].valid) begin
-        operand_banks[NumSrc+j] = bank_span(entry_uop.dst[j].row, limb_rows);
+        operand_banks[NumSrc+j] =
+            bank_span(entry_uop.dst[j].row, entry_uop.dst[j].block ? block_rows : limb_rows);
       end
     end
 

@@ -166,18 +166,20 @@ module snk_seq_chk
   else $error("snk_seq_chk: micro-op changed or withdrawn while stalled");
 
   // Every operand row lies in the scratchpad, so the dispatcher's cut to its
-  // row bits changes no row
+  // row bits changes no row. A block operand's rows all lie in it too.
   logic operand_outside;
 
   always_comb begin
     operand_outside = 1'b0;
     for (int k = 0; k < 4; k++) begin
-      if (uop.src[k].valid && 64'(uop.src[k].row) >= 64'(BANKS) * 64'(BANK_ROWS)) begin
+      if (uop.src[k].valid && 64'(uop.src[k].row) + (uop.src[k].block ? 64'(uop.num_rows) : 64'd1)
+          > 64'(BANKS) * 64'(BANK_ROWS)) begin
         operand_outside = 1'b1;
       end
     end
     for (int j = 0; j < 2; j++) begin
-      if (uop.dst[j].valid && 64'(uop.dst[j].row) >= 64'(BANKS) * 64'(BANK_ROWS)) begin
+      if (uop.dst[j].valid && 64'(uop.dst[j].row) + (uop.dst[j].block ? 64'(uop.num_rows) : 64'd1)
+          > 64'(BANKS) * 64'(BANK_ROWS)) begin
         operand_outside = 1'b1;
       end
     end

@@ -191,6 +191,8 @@ module tb #(
   int unsigned                      n_unit_errors;
   int unsigned                      n_full_stalls;
   int unsigned                      n_no_unit;
+  int unsigned                      n_blocks;
+  int unsigned                      n_footprints;
 
   // Micro-ops that name no unit, held by the dispatcher until the flush
   logic            [      TagW-1:0] held              [         $];
@@ -299,7 +301,9 @@ module tb #(
     for (int j = 0; j < 2; j++) begin
       if (op.dst[j].valid) begin
         ops[tag].writes[op.dst[j].region] = 1'b1;
-        region_banks_model[op.dst[j].region] |= banks_of(op.dst[j].row, limb_rows);
+        region_banks_model[op.dst[j].region] |= banks_of(
+            op.dst[j].row, op.dst[j].block ? int'(op.num_rows) : limb_rows
+        );
       end
     end
     order.push_back(tag);
@@ -426,6 +430,7 @@ module tb #(
   int unsigned gap_percent;
   int unsigned job_log_n;
   bit          driver_stop;
+  uop_t        directed    [$];
 
   function automatic operand_t make_operand(input int unsigned region, input bit last);
     operand_t operand;
@@ -437,8 +442,23 @@ module tb #(
     return operand;
   endfunction
 
+  // One block at its row, somewhere in the slot of its region
+  function automatic operand_t make_block(input int unsigned region, input bit last);
+    operand_t operand;
+    operand = make_operand(region, last);
+    operand.block = 1'b1;
+    operand.row = operand.row + SpadRowW'($urandom_range(SlotRows - 64));
+    n_blocks++;
+    return operand;
+  endfunction
+
+  // Mostly a few low regions, so that accesses meet, and some of the top 64
   function automatic int unsigned pick_region();
-    return ($urandom_range(99) < 90) ? $urandom_range(5) : 60 + $urandom_range(3);
+    int unsigned pick;
+    pick = $urandom_range(99);
+    if (pick < 85) return $urandom_range(5);
+    if (pick < 92) return 60 + $urandom_range(3);
+    return (pick < 96) ? 64 + $urandom_range(6) : NumRegions - 1 - $urandom_range(3);
   endfunction
 
   function automatic bit chance(input int unsigned percent);
@@ -468,7 +488,8 @@ module tb #(
 
     case (op.unit)
       UNIT_DMA_RD: begin
-        op.dst[0] = make_operand(pick_region(), 1'b0);
+        op.dst[0] = chance(20) ? make_block(pick_region(), 1'b0) :
+            make_operand(pick_region(), 1'b0);
       end
       UNIT_DMA_WR: begin
         op.src[0] = make_operand(pick_region(), chance(40));
@@ -481,7 +502,8 @@ module tb #(
       UNIT_LANES: begin
         op.src[0] = make_operand(pick_region(), chance(25));
         if (chance(70)) begin
-          op.src[1] = make_operand(pick_region(), chance(25));
+          op.src[1] = chance(30) ? make_block(pick_region(), chance(25)) :
+              make_operand(pick_region(), chance(25));
         end
         dst_region = pick_region();
         op.dst[0]  = make_operand(dst_region, chance(5));
@@ -510,7 +532,10 @@ module tb #(
     if (driver_stop) begin
       seq_if.uop_valid <= 1'b0;
     end else if (!seq_if.uop_valid || (rst_n && seq_if.uop_ready)) begin
-      if ((stream_left != 0) && chance(gap_percent)) begin
+      if (directed.size() != 0) begin
+        seq_if.uop_valid <= 1'b1;
+        seq_if.uop <= directed.pop_front();
+      end else if ((stream_left != 0) && chance(gap_percent)) begin
         seq_if.uop_valid <= 1'b1;
         seq_if.uop <= random_op(job_log_n);
         stream_left--;
@@ -650,7 +675,8 @@ module tb #(
 
   task automatic wait_quiet(input string what);
     last_progress = cycle;
-    while (!(seq_if.idle && (stream_left == 0) && !seq_if.uop_valid && (order.size() == 0))) begin
+    while (!(seq_if.idle && (stream_left == 0) && (directed.size() == 0) && !seq_if.uop_valid &&
+             (order.size() == 0))) begin
       @(posedge clk);
       if (cycle - last_progress > longint'(WatchdogCycles)) begin
         fail($sformatf(
@@ -726,6 +752,128 @@ module tb #(
     end
   endtask
 
+  // Banks a micro-op names, by the rule of the specification: a limb from each
+  // operand's row, count limbs for the sources of a converting micro-op, and
+  // num_rows rows for a block operand
+  function automatic logic [BANKS-1:0] footprint(input uop_t op);
+    logic [BANKS-1:0] mask;
+    int limb_rows;
+    limb_rows = (1 << op.log_n) / LANES;
+    mask = '0;
+    for (int k = 0; k < 4; k++) begin
+      int rows;
+      rows = limb_rows;
+      if ((k == 0) && (op.unit == UNIT_BCONV) && (op.op == BconvOpConvert)) begin
+        rows = limb_rows * int'(op.count);
+      end
+      if (op.src[k].block) begin
+        rows = int'(op.num_rows);
+      end
+      if (op.src[k].valid) begin
+        mask |= banks_of(op.src[k].row, rows);
+      end
+    end
+    for (int j = 0; j < 2; j++) begin
+      if (op.dst[j].valid) begin
+        mask |= banks_of(op.dst[j].row, op.dst[j].block ? int'(op.num_rows) : limb_rows);
+      end
+    end
+    return mask;
+  endfunction
+
+  function automatic operand_t at_row(input int unsigned region, input int unsigned row,
+                                      input bit block, input bit last);
+    operand_t operand;
+    operand = make_operand(region, last);
+    operand.row = SpadRowW'(row);
+    operand.block = block;
+    return operand;
+  endfunction
+
+  // One micro-op held in its unit's issue slot: the wanted banks must be its
+  // footprint, and once it retires the live banks those of its destinations
+  task automatic check_footprint(input uop_t op, input logic [BANKS-1:0] want, input string what);
+    set_knobs(100, 4);
+    for (int u = 0; u < NumUnits; u++) begin
+      ready_percent[u] = 0;
+    end
+    directed.push_back(op);
+    repeat (12) @(posedge clk);
+    if (footprint(op) != want) begin
+      fail($sformatf(
+           "%s: the test's footprint %h differs from the worked %h", what, footprint(op), want));
+    end
+    if (pwr.bank_wanted != want) begin
+      fail($sformatf("%s: bank_wanted %h, expected %h", what, pwr.bank_wanted, want));
+    end
+    for (int u = 0; u < NumUnits; u++) begin
+      ready_percent[u] = 100;
+    end
+    wait_quiet(what);
+    check_quiet_state(what);
+    n_footprints++;
+  endtask
+
+  // Footprints of block operands and of both conversions, at N = 2^12 (512
+  // rows a limb, one bank of 512 rows), with regions of the top half
+  task automatic footprint_cases();
+    uop_t op;
+
+    // Converting micro-op: three source limbs from bank 0
+    op = '0;
+    op.unit = UNIT_BCONV;
+    op.op = BconvOpConvert;
+    op.log_n = LogNW'(12);
+    op.num_rows = (LimbRowW + 1)'(512);
+    op.count = 6'd3;
+    op.src[0] = at_row(64, 0, 1'b0, 1'b1);
+    op.src[1] = at_row(3, 5 * SlotRows, 1'b0, 1'b0);
+    op.dst[0] = at_row(66, 6 * SlotRows, 1'b0, 1'b0);
+    check_footprint(op, BANKS'('h1407), "converting footprint");
+
+    // Accumulating micro-op: one source limb, the partial sum in place
+    op.op = BconvOpAccumulate;
+    op.imm = CoeffW'((1 << 16) | 3);
+    op.src[0] = at_row(65, 0, 1'b0, 1'b1);
+    op.src[2] = at_row(66, 6 * SlotRows, 1'b0, 1'b0);
+    check_footprint(op, BANKS'('h1401), "accumulating footprint");
+
+    // Accumulating micro-op whose source limb is not the first of its slot
+    op.src[0] = at_row(64, SlotRows + 512, 1'b0, 1'b1);
+    op.src[2] = '0;
+    op.dst[0] = at_row(67, 7 * SlotRows + 512, 1'b0, 1'b0);
+    check_footprint(op, BANKS'('h8408), "accumulating footprint, second limb");
+
+    // Ring load of one block: 64 rows at row 2056 stay in bank 4
+    op = '0;
+    op.unit = UNIT_DMA_RD;
+    op.log_n = LogNW'(12);
+    op.num_rows = (LimbRowW + 1)'(64);
+    op.dst[0] = at_row(NumRegions - 1, 2 * SlotRows + 8, 1'b1, 1'b0);
+    check_footprint(op, BANKS'('h0010), "block load");
+
+    // The same block across a bank boundary
+    op.dst[0] = at_row(NumRegions - 1, 2 * SlotRows + 480, 1'b1, 1'b0);
+    check_footprint(op, BANKS'('h0030), "block load across banks");
+
+    // Lane micro-op whose key is a block at row 3172: bank 6 only for src[1]
+    op = '0;
+    op.unit = UNIT_LANES;
+    op.op = 4'(LOP_MAC);
+    op.log_n = LogNW'(12);
+    op.first_row = LimbRowW'(64);
+    op.num_rows = (LimbRowW + 1)'(32);
+    op.src[0] = at_row(68, 0, 1'b0, 1'b0);
+    op.src[1] = at_row(NumRegions - 1, 3 * SlotRows + 100, 1'b1, 1'b1);
+    op.src[2] = at_row(70, 4 * SlotRows, 1'b0, 1'b0);
+    op.dst[0] = at_row(70, 4 * SlotRows, 1'b0, 1'b0);
+    check_footprint(op, BANKS'('h0141), "lane micro-op with a block key");
+
+    // A limb operand at the same row keeps its whole limb
+    op.src[1].block = 1'b0;
+    check_footprint(op, BANKS'('h01c1), "lane micro-op with a limb key");
+  endtask
+
   initial begin
     int unsigned seed;
     if ($value$plusargs("seed=%d", seed)) begin
@@ -746,6 +894,8 @@ module tb #(
     seq_if.flush = 1'b0;
     no_unit_next = 1'b0;
     n_no_unit = 0;
+    n_blocks = 0;
+    n_footprints = 0;
     set_knobs(50, 20);
     model_reset();
 
@@ -760,6 +910,8 @@ module tb #(
       wait_quiet("plain job");
       check_quiet_state("plain job");
     end
+
+    footprint_cases();
 
     // Unit errors, then the flush that ends the job
     error_permille = 40;
@@ -833,12 +985,14 @@ module tb #(
 
     if (n_entered == 0 || n_accepted == 0 || n_raw_waits == 0 || n_overwrite_waits == 0 ||
         n_in_place == 0 || n_last_reads == 0 || n_gated_waits == 0 || n_flushes == 0 ||
-        n_dropped == 0 || n_unit_errors == 0 || n_full_stalls == 0 || n_no_unit == 0) begin
+        n_dropped == 0 || n_unit_errors == 0 || n_full_stalls == 0 || n_no_unit == 0 ||
+        n_blocks == 0 || n_footprints == 0) begin
       fail("a required case was never exercised");
     end
     $display(
         "tb_seq: entered %0d accepted %0d retired %0d dropped %0d in-place %0d last-reads %0d no unit %0d",
         n_entered, n_accepted, n_retired, n_dropped, n_in_place, n_last_reads, n_no_unit);
+    $display("tb_seq: block operands %0d, footprint cases %0d", n_blocks, n_footprints);
     $display(
         "tb_seq: read waits %0d overwrite waits %0d gated waits %0d full stalls %0d flushes %0d unit errors %0d",
         n_raw_waits, n_overwrite_waits, n_gated_waits, n_full_stalls, n_flushes, n_unit_errors);
