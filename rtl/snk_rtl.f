@@ -53,6 +53,7 @@ rtl/snk_seq_expand_setup.sv
 rtl/snk_seq_layer.sv
 rtl/snk_seq_layer_add.sv
 rtl/snk_seq_plan.sv
+rtl/snk_seq_overlap.sv
 rtl/snk_seq_scoreboard.sv
 rtl/snk_spad.sv
 rtl/snk_spad_arb.sv

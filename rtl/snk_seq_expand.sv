@@ -167,6 +167,24 @@ module snk_seq_expand
   logic                plan_fits;
   logic                plan_spill;
   logic                plan_spill_out;
+  logic                plan_stream;
+  logic [  CountW-1:0] plan_group_size;
+  logic [  CountW-1:0] plan_groups;
+  logic [  CountW-1:0] plan_down_targets;
+  logic                plan_second_buffer;
+  logic                plan_copy_input;
+  logic [ WsLimbW-1:0] stream_limbs;
+  logic [ WsLimbW-1:0] acc_offset;
+  logic [ WsLimbW-1:0] out_offset;
+  logic [ WsLimbW-1:0] digit_offset;
+  logic [ WsLimbW-1:0] copy_offset;
+  logic [AxiAddrW-1:0] ws_acc_addr;
+  logic [AxiAddrW-1:0] ws_digit_addr;
+  logic [AxiAddrW-1:0] ws_copy_addr;
+  logic [AxiAddrW-1:0] stream_bytes;
+  logic                overlap_done;
+  logic                input_meets;
+  logic                input_meets_elsewhere;
   logic [        15:0] out_limbs;
   logic [AxiAddrW-1:0] out_spill_addr;
   logic                plan_ok;
@@ -196,6 +214,10 @@ module snk_seq_expand
       spill_addr <= '0;
       out_limbs <= '0;
       out_spill_addr <= '0;
+      stream_bytes <= '0;
+      ws_acc_addr <= '0;
+      ws_digit_addr <= '0;
+      ws_copy_addr <= '0;
     end else begin
       if (plan_start) begin
         packed_tables <= cfg.tables_small;
@@ -204,13 +226,21 @@ module snk_seq_expand
         spill_addr <= desc[DescWsAddr+:AxiAddrW] + ws_base;
         out_limbs <= (16'(cfg.outputs) * 16'(cfg.num_q)) << 1;
       end
-      out_spill_addr <= spill_limb_addr(spill_addr, cfg.log_n, WsLimbW'(spill_limbs));
+      out_spill_addr <= spill_limb_addr(spill_addr, cfg.log_n, plan_stream ? out_offset :
+          WsLimbW'(spill_limbs));
+      ws_acc_addr <= spill_limb_addr(spill_addr, cfg.log_n, acc_offset);
+      ws_digit_addr <= spill_limb_addr(spill_addr, cfg.log_n, digit_offset);
+      ws_copy_addr <= spill_limb_addr(spill_addr, cfg.log_n, copy_offset);
       spill_bytes <= ((AxiAddrW'(spill_limbs) + (plan_spill_out ? AxiAddrW'(out_limbs) : '0)) *
           AxiAddrW'(9)) << (cfg.log_n - 1'b1);
+      stream_bytes <= (AxiAddrW'(stream_limbs) * AxiAddrW'(9)) << (cfg.log_n - 1'b1);
     end
   end
 
-  assign plan_ok = plan_fits && !(plan_spill && spill_bytes > ws_room);
+  // The streamed limb loop is not built yet, so a call that fits only
+  // streamed still ends with CAPACITY
+  assign plan_ok = plan_fits && !(plan_spill && spill_bytes > ws_room) &&
+      !(plan_stream && stream_bytes > ws_room) && !plan_stream;
 
   always_comb begin
     run_cfg = cfg;
@@ -218,8 +248,18 @@ module snk_seq_expand
         cfg.log_slot_rows;
     run_cfg.spill = plan_spill;
     run_cfg.spill_addr = spill_addr;
-    run_cfg.spill_out = plan_spill_out;
+    // Streamed outputs that wait for the rescale are in the workspace
+    run_cfg.spill_out = plan_spill_out || (plan_stream && cfg.rescale);
     run_cfg.out_spill_addr = out_spill_addr;
+    run_cfg.stream = plan_stream;
+    run_cfg.group_size = plan_group_size;
+    run_cfg.groups = plan_groups;
+    run_cfg.down_targets = plan_down_targets;
+    run_cfg.second_buffer = plan_second_buffer;
+    run_cfg.copy_input = plan_copy_input;
+    run_cfg.ws_acc_addr = ws_acc_addr;
+    run_cfg.ws_digit_addr = ws_digit_addr;
+    run_cfg.ws_copy_addr = ws_copy_addr;
   end
 
   snk_seq_plan #(
@@ -242,12 +282,41 @@ module snk_seq_expand
       .ring_set_slots(cfg.ring_set_slots),
       .rescale       (cfg.rescale),
       .packed_tables (packed_tables),
+      .keyed         (cfg.has_keyed),
       .allow_spill   (cfg.has_keyed && cfg.num_special != '0),
+      .overlap_done  (overlap_done),
+      .input_meets   (input_meets),
+      .input_meets_elsewhere(input_meets_elsewhere),
       .done          (plan_done),
       .fits          (plan_fits),
       .spill         (plan_spill),
       .spill_out     (plan_spill_out),
+      .stream        (plan_stream),
+      .group_size    (plan_group_size),
+      .groups        (plan_groups),
+      .down_targets  (plan_down_targets),
+      .second_buffer (plan_second_buffer),
+      .copy_input    (plan_copy_input),
+      .stream_limbs  (stream_limbs),
+      .acc_offset    (acc_offset),
+      .out_offset    (out_offset),
+      .digit_offset  (digit_offset),
+      .copy_offset   (copy_offset),
       .base_row      (base_row)
+  );
+
+  snk_seq_overlap u_overlap (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (plan_start),
+      .in_addr        (cfg.ct_in_addr),
+      .out_addr       (cfg.ct_out_addr),
+      .out_stride     (cfg.out_stride),
+      .poly_bytes     (cfg.out_poly_bytes),
+      .outputs        (cfg.outputs),
+      .done           (overlap_done),
+      .meets          (input_meets),
+      .meets_elsewhere(input_meets_elsewhere)
   );
 
   // Sub-expanders

@@ -5,8 +5,8 @@ package snk_seq_expand_pkg;
   // Loop counts and slot indices
   localparam int unsigned CountW = 7;
   localparam int unsigned SlotW = 11;
-  // Workspace limbs of a spilled call: n + 2*I*k up to 4,128 and 2*O*n outputs up to 4,096
-  localparam int unsigned WsLimbW = 13;
+  // Workspace limbs of a call: about 8,500 streamed, with 2*J*k and 2*O*n up to 4,096 each
+  localparam int unsigned WsLimbW = 14;
   localparam int unsigned MaxDigits = 4;
   localparam int unsigned MaxRotations = 64;
   localparam int unsigned MaxOutputs = 64;
@@ -189,6 +189,15 @@ package snk_seq_expand_pkg;
     logic                                  spill_out;
     logic [AxiAddrW-1:0]                   spill_addr;
     logic [AxiAddrW-1:0]                   out_spill_addr;
+    logic                                  stream;
+    logic [CountW-1:0]                     group_size;
+    logic [CountW-1:0]                     groups;
+    logic [CountW-1:0]                     down_targets;
+    logic                                  second_buffer;
+    logic                                  copy_input;
+    logic [AxiAddrW-1:0]                   ws_acc_addr;
+    logic [AxiAddrW-1:0]                   ws_digit_addr;
+    logic [AxiAddrW-1:0]                   ws_copy_addr;
   } job_cfg_t;
 
   // Limb of a spilled pool in the workspace

@@ -624,11 +624,6 @@ module snk_seq_expand_setup
                 (cfg.weight_rot_stride << (count[2:0] - 1'b1));
           end
 
-          // Weights applied before ModDown must fit one set of the key ring with the keys
-          if (count == CountW'(1) && cfg.ring_set_slots > CountW'(RingSetMax)) begin
-            error <= ERR_CAPACITY;
-            state <= SuDone;
-          end
           if (count == CountW'(CountW)) begin
             state <= SuDone;
           end

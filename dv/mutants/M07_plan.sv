@@ -23,13 +23,28 @@ module m07_plan
     input logic [CountW-1:0] ring_set_slots,
     input logic              rescale,
     input logic              packed_tables,
+    input logic              keyed,
     input logic              allow_spill,
+    input logic              overlap_done,
+    input logic              input_meets,
+    input logic              input_meets_elsewhere,
 
     output logic                done,
     output logic                fits,
     output logic                spill,
     output logic                spill_out,
-    output logic [SpadRowW-1:0] base_row [NumPools]
+    output logic                stream,
+    output logic [  CountW-1:0] group_size,
+    output logic [  CountW-1:0] groups,
+    output logic [  CountW-1:0] down_targets,
+    output logic                second_buffer,
+    output logic                copy_input,
+    output logic [ WsLimbW-1:0] stream_limbs,
+    output logic [ WsLimbW-1:0] acc_offset,
+    output logic [ WsLimbW-1:0] out_offset,
+    output logic [ WsLimbW-1:0] digit_offset,
+    output logic [ WsLimbW-1:0] copy_offset,
+    output logic [SpadRowW-1:0] base_row     [NumPools]
 );
 
   snk_seq_plan #(
@@ -52,11 +67,26 @@ module m07_plan
       .ring_set_slots(ring_set_slots),
       .rescale       (rescale),
       .packed_tables (packed_tables),
+      .keyed         (keyed),
       .allow_spill   (allow_spill),
+      .overlap_done  (overlap_done),
+      .input_meets   (input_meets),
+      .input_meets_elsewhere(input_meets_elsewhere),
       .done          (done),
       .fits          (fits),
       .spill         (spill),
       .spill_out     (spill_out),
+      .stream        (stream),
+      .group_size    (group_size),
+      .groups        (groups),
+      .down_targets  (down_targets),
+      .second_buffer (second_buffer),
+      .copy_input    (copy_input),
+      .stream_limbs  (stream_limbs),
+      .acc_offset    (acc_offset),
+      .out_offset    (out_offset),
+      .digit_offset  (digit_offset),
+      .copy_offset   (copy_offset),
       .base_row      (base_row)
   );
 

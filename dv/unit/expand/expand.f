@@ -6,6 +6,7 @@ rtl/if/snk_mem_rd_if.sv
 rtl/if/snk_seq_if.sv
 rtl/snk_ram_1rw.sv
 rtl/snk_seq_plan.sv
+rtl/snk_seq_overlap.sv
 rtl/snk_ks_rot.sv
 rtl/snk_ks_uop.sv
 rtl/snk_ks.sv
