@@ -2,7 +2,8 @@
 // output row in order (a through the automorphism, then b and c), assembles
 // them as the responses return and launches the row into the datapath. Reads
 // are issued only while the output queue has room for every row in flight,
-// because neither the responses nor the datapath can be stalled.
+// because neither the responses nor the datapath can be stalled. A block
+// operand b holds just the micro-op's rows, so it is read from its own row on.
 module snk_lanes_ctrl
   import snk_pkg::*;
 #(
@@ -86,6 +87,8 @@ module snk_lanes_ctrl
   // Reader state
   logic                      reader_active;
   logic     [  LimbRowW-1:0] row_index;
+  logic     [  LimbRowW-1:0] block_index;
+  logic                      block_b;
   logic     [    LimbRowW:0] rows_left;
   operand_e                  operand;
   logic                      has_b;
@@ -118,7 +121,7 @@ module snk_lanes_ctrl
 
   assign rd.req_valid = reader_active && (32'(reads_outstanding) < READ_DEPTH) &&
       (!row_start || 32'(rows_inflight) < OUT_DEPTH);
-  assign rd.req_index = row_index;
+  assign rd.req_index = (operand == OPERAND_B && block_b) ? block_index : row_index;
   assign rd.req_log_n = log_n;
   assign read_fire = rd.req_valid && rd.req_ready;
 
@@ -156,16 +159,19 @@ module snk_lanes_ctrl
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      row_index <= uop.issue.uop.first_row;
-      has_b     <= needs_b(lane_op_e'(uop.issue.uop.op));
-      has_c     <= needs_c(lane_op_e'(uop.issue.uop.op));
-      base_a    <= uop.issue.uop.src[0].row;
-      base_b    <= uop.issue.uop.src[1].row;
-      base_c    <= uop.issue.uop.src[2].row;
-      galois    <= uop.issue.uop.galois;
-      log_n     <= uop.issue.uop.log_n;
+      row_index   <= uop.issue.uop.first_row;
+      block_index <= '0;
+      block_b     <= uop.issue.uop.src[1].block;
+      has_b       <= needs_b(lane_op_e'(uop.issue.uop.op));
+      has_c       <= needs_c(lane_op_e'(uop.issue.uop.op));
+      base_a      <= uop.issue.uop.src[0].row;
+      base_b      <= uop.issue.uop.src[1].row;
+      base_c      <= uop.issue.uop.src[2].row;
+      galois      <= uop.issue.uop.galois;
+      log_n       <= uop.issue.uop.log_n;
     end else if (read_fire && row_done) begin
-      row_index <= row_index + 1'b1;
+      row_index   <= row_index + 1'b1;
+      block_index <= block_index + 1'b1;
     end
   end
 

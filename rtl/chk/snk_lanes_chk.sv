@@ -40,6 +40,13 @@ module snk_lanes_chk
   // Micro-ops issued and not yet retired, oldest first
   issue_t open_ops[$];
 
+  // Only src[1] can be a block operand
+  a_block_b_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    uop_valid |-> !uop_issue.uop.src[0].block && !uop_issue.uop.src[2].block &&
+        !uop_issue.uop.src[3].block && !uop_issue.uop.dst[0].block &&
+        !uop_issue.uop.dst[1].block);
+
   // Nothing is taken in while in reset
   a_closed_in_reset :
   assert property (@(posedge clk) !rst_n |-> !uop_ready);

@@ -134,10 +134,11 @@ module tb;
     return int'(result);
   endfunction
 
-  // Lay out, fill and predict micro-op number slot of a batch
+  // Lay out, fill and predict micro-op number slot of a batch. With block_b, b
+  // is a block operand that holds only the micro-op's rows, from its own row.
   task automatic prepare(output case_t item, input int unsigned slot, input lane_op_e op,
                          input int unsigned log_n, input int unsigned galois, input bit in_place,
-                         input bit whole);
+                         input bit whole, input bit block_b = 1'b0);
     int unsigned limb_rows = 1 << (log_n - LaneW);
     int unsigned base = 5 + slot * 4 * MaxRows;
     int unsigned a_row = base;
@@ -152,6 +153,9 @@ module tb;
     if (whole) begin
       first = 0;
       count = limb_rows;
+    end else if (block_b) begin
+      first = $urandom_range(limb_rows - 1, 1);
+      count = $urandom_range(limb_rows - first, 1);
     end else begin
       first = $urandom_range(limb_rows - 1);
       count = $urandom_range(limb_rows - first, 1);
@@ -175,6 +179,8 @@ module tb;
     item.before_rows.delete();
     for (int unsigned row = 0; row < limb_rows; row++) begin
       logic [RowDataW-1:0] expect_row;
+      int unsigned b_at;
+      b_at = (block_b && row >= first) ? b_row + row - first : b_row + row;
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         longint unsigned value;
         value = ref_lane_op(
@@ -183,7 +189,7 @@ module tb;
                 2 * slot + 1, row * LANES + lane
             ),
             u_spad.peek(
-                b_row + row, lane
+                b_at, lane
             ),
             u_spad.peek(
                 c_row + row, lane
@@ -211,6 +217,7 @@ module tb;
     issue.uop.src[0].valid = 1'b1;
     issue.uop.src[0].row = SpadRowW'(a_row);
     issue.uop.src[1].valid = 1'b1;
+    issue.uop.src[1].block = block_b;
     issue.uop.src[1].row = SpadRowW'(b_row);
     issue.uop.src[2].valid = 1'b1;
     issue.uop.src[2].row = SpadRowW'(c_row);
@@ -292,10 +299,11 @@ module tb;
   endtask
 
   task automatic run_one(input lane_op_e op, input int unsigned log_n, input int unsigned galois,
-                         input bit in_place, input bit whole, input string name);
+                         input bit in_place, input bit whole, input string name,
+                         input bit block_b = 1'b0);
     case_t items[$];
     case_t item;
-    prepare(item, 0, op, log_n, galois, in_place, whole);
+    prepare(item, 0, op, log_n, galois, in_place, whole, block_b);
     items.push_back(item);
     run_batch(items, name);
   endtask
@@ -326,6 +334,9 @@ module tb;
       errors++;
     end
   endtask
+
+  // The operations that read b
+  lane_op_e block_ops[5] = '{LOP_ADD, LOP_SUB, LOP_MUL, LOP_MAC, LOP_SUBMULC};
 
   initial begin
     int unsigned seed;
@@ -378,6 +389,30 @@ module tb;
     // In-place accumulation, c and d the same rows
     run_one(LOP_MAC, MinLogN, galois_pick(MinLogN, 3), 1'b1, 1'b1, "mac in place");
     run_one(LOP_MACC, MinLogN, galois_pick(MinLogN, 5), 1'b1, 1'b0, "macc in place");
+
+    // The key or weight as a block operand, read from its own row while a reads
+    // through the automorphism across the whole limb and c and d at first_row
+    for (int unsigned log_n = MinLogN; log_n <= LARGE_LOG_N; log_n += 2) begin
+      foreach (block_ops[i]) begin
+        run_one(block_ops[i], log_n, galois_pick(log_n, i % 7), i == 3, 1'b0, $sformatf(
+                "block b n%0d", log_n), 1'b1);
+      end
+      run_one(LOP_MAC, log_n, galois_pick(log_n, 1), 1'b1, 1'b1, $sformatf(
+              "block b whole limb n%0d", log_n), 1'b1);
+    end
+
+    // Block and limb b in one batch, so that each context keeps its own kind
+    for (int unsigned round = 0; round < 2; round++) begin
+      case_t items[$];
+      items.delete();
+      for (int unsigned slot = 0; slot < 3; slot++) begin
+        case_t item;
+        prepare(item, slot, block_ops[$urandom_range(4)], MinLogN, galois_pick(
+                MinLogN, $urandom_range(7)), slot == 1, 1'b0, slot != round);
+        items.push_back(item);
+      end
+      run_batch(items, "block batch");
+    end
 
     // Overlapping micro-ops of one batch
     for (int unsigned round = 0; round < 4; round++) begin
