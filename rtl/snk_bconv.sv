@@ -2,6 +2,8 @@
 // loads its table rows, then reads the S source rows of every output row one
 // after another. Every lane forms (v_i * c_i - [v_i centred negative] * M) mod t
 // in one multiply-add and sums the S products in a one-cycle modular accumulator.
+// An accumulating micro-op reads the partial-sum row and then the row of its one
+// source i, and the partial sum passes the multiplier as a term times 1.
 module snk_bconv
   import snk_pkg::*;
 #(
@@ -42,6 +44,8 @@ module snk_bconv
     read_kind_e          kind;
     logic [5:0]          chunk;
     logic [SourceW-1:0]  source;
+    logic                partial;
+    logic                first_source;
     logic                last_source;
     logic                last_row;
     logic [LimbRowW-1:0] index;
@@ -77,10 +81,14 @@ module snk_bconv
   logic   [  SpadRowW-1:0] bank_dst          [2];
   logic   [     LaneW-1:0] bank_offset       [2];
 
-  // Reader context
+  // Reader context. The source step is the distance from one read of an
+  // output row to the next: a limb slot, or from the partial sum to the source.
   state_e                  state;
   logic   [  SpadRowW-1:0] table_row;
-  logic   [  SpadRowW-1:0] slot_rows;
+  logic   [  SpadRowW-1:0] source_step;
+  logic                    accumulate;
+  logic                    has_partial;
+  logic   [   SourceW-1:0] source_index;
   logic   [   SourceW-1:0] last_source;
   logic   [           5:0] moduli_last;
   logic   [  SpadRowW-1:0] group_row;
@@ -103,10 +111,19 @@ module snk_bconv
 
   // Micro-op accept
   logic   [     SourceW:0] source_count;
+  logic   [          15:0] group_offset;
+  logic                    accept_accumulate;
+  logic                    accept_partial;
+  logic   [  SpadRowW-1:0] first_base;
 
   assign uop.ready = rst_n && (state == STATE_IDLE) && !bank_busy[fill_bank];
   assign accept = uop.valid && uop.ready;
   assign source_count = uop.issue.uop.count;
+  assign group_offset = uop.issue.uop.imm[15:0];
+  assign accept_accumulate = (uop.issue.uop.op == BconvOpAccumulate);
+  assign accept_partial = accept_accumulate && uop.issue.uop.src[2].valid;
+  assign first_base = (accept_partial ? uop.issue.uop.src[2].row : uop.issue.uop.src[0].row) +
+      SpadRowW'(uop.issue.uop.first_row);
 
   always_ff @(posedge clk) begin
     if (accept) begin
@@ -114,14 +131,25 @@ module snk_bconv
       bank_modulus[fill_bank] <= uop.issue.prime.q;
       bank_mu[fill_bank] <= uop.issue.prime.mu;
       bank_dst[fill_bank] <= uop.issue.uop.dst[0].row;
-      bank_offset[fill_bank] <= uop.issue.uop.imm[LaneW-1:0];
+      bank_offset[fill_bank] <= group_offset[LaneW-1:0];
       read_bank <= fill_bank;
       table_row <= uop.issue.uop.src[1].row;
-      slot_rows <= SpadRowW'(1'b1) << (uop.issue.uop.log_n - LogNW'(LaneW));
-      last_source <= SourceW'(source_count - 1'b1);
+      accumulate <= accept_accumulate;
+      has_partial <= accept_partial;
+      source_index <= uop.issue.uop.imm[16+:SourceW];
+      if (accept_partial) begin
+        source_step <= uop.issue.uop.src[0].row - uop.issue.uop.src[2].row;
+      end else begin
+        source_step <= SpadRowW'(1'b1) << (uop.issue.uop.log_n - LogNW'(LaneW));
+      end
+      if (accept_accumulate) begin
+        last_source <= SourceW'(accept_partial);
+      end else begin
+        last_source <= SourceW'(source_count - 1'b1);
+      end
       moduli_last <= 6'((32'(source_count) - 1) >> LaneW);
-      group_row <= uop.issue.uop.src[1].row + SpadRowW'(uop.issue.uop.imm >> LaneW);
-      group_last <= 6'((32'(uop.issue.uop.imm[LaneW-1:0]) + 32'(source_count)) >> LaneW);
+      group_row   <= uop.issue.uop.src[1].row + SpadRowW'(group_offset >> LaneW);
+      group_last  <= 6'((32'(group_offset[LaneW-1:0]) + 32'(source_count)) >> LaneW);
     end
   end
 
@@ -176,8 +204,8 @@ module snk_bconv
       source      <= '0;
       rows_left   <= uop.issue.uop.num_rows;
       row_index   <= uop.issue.uop.first_row;
-      row_base    <= uop.issue.uop.src[0].row + SpadRowW'(uop.issue.uop.first_row);
-      source_addr <= uop.issue.uop.src[0].row + SpadRowW'(uop.issue.uop.first_row);
+      row_base    <= first_base;
+      source_addr <= first_base;
     end else if (read_fire) begin
       if (state != STATE_SOURCE) begin
         chunk <= ((state == STATE_MODULI) && last_chunk_moduli) ? '0 : chunk + 1'b1;
@@ -189,7 +217,7 @@ module snk_bconv
         source_addr <= row_base + 1'b1;
       end else begin
         source      <= source + 1'b1;
-        source_addr <= source_addr + slot_rows;
+        source_addr <= source_addr + source_step;
       end
     end
   end
@@ -208,12 +236,14 @@ module snk_bconv
     end else begin
       read_entry.kind = READ_SOURCE;
     end
-    read_entry.bank        = read_bank;
-    read_entry.chunk       = chunk;
-    read_entry.source      = source;
-    read_entry.last_source = source_wrap;
-    read_entry.last_row    = reader_last;
-    read_entry.index       = row_index;
+    read_entry.bank         = read_bank;
+    read_entry.chunk        = chunk;
+    read_entry.source       = accumulate ? source_index : source;
+    read_entry.partial      = has_partial && (source == '0);
+    read_entry.first_source = (source == '0);
+    read_entry.last_source  = source_wrap;
+    read_entry.last_row     = reader_last;
+    read_entry.index        = row_index;
   end
 
   snk_lanes_queue #(
@@ -278,7 +308,8 @@ module snk_bconv
       .product_mod_t(product_mod_t)
   );
 
-  // Stage 1: source row with its constants
+  // Stage 1: source row with its constants. A partial sum takes multiplier 1
+  // and no centring addend.
   logic                  x1_valid;
   logic   [RowDataW-1:0] x1_data;
   coeff_t                x1_half;
@@ -305,12 +336,12 @@ module snk_bconv
     if (source_rsp) begin
       x1_data           <= spad_rd.rsp_data;
       x1_half           <= select_half;
-      x1_coeff          <= select_coeff;
-      x1_product_m      <= product_mod_t;
+      x1_coeff          <= read_head.partial ? coeff_t'(1) : select_coeff;
+      x1_product_m      <= read_head.partial ? '0 : product_mod_t;
       x1_mu             <= bank_mu[read_head.bank];
       x1_modulus        <= head_modulus;
       x1_side.inverse_t <= ~head_modulus;
-      x1_side.first     <= (read_head.source == '0);
+      x1_side.first     <= read_head.first_source;
       x1_side.last      <= read_head.last_source;
       x1_side.row       <= bank_dst[read_head.bank] + SpadRowW'(read_head.index);
       x1_side.last_row  <= read_head.last_row;

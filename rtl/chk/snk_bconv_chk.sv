@@ -45,7 +45,16 @@ module snk_bconv_chk
 
   a_group_after_moduli :
   assert property (@(posedge clk) disable iff (!rst_n)
-    uop_valid |-> uop_issue.uop.imm >= CoeffW'(uop_issue.uop.count));
+    uop_valid |-> uop_issue.uop.imm[15:0] >= 16'(uop_issue.uop.count));
+
+  a_known_operation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    uop_valid |-> uop_issue.uop.op inside {BconvOpConvert, BconvOpAccumulate});
+
+  a_source_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    uop_valid && uop_issue.uop.op == BconvOpAccumulate |->
+        6'(uop_issue.uop.imm[20:16]) < uop_issue.uop.count);
 
   // Nothing is taken in while in reset
   a_closed_in_reset :
