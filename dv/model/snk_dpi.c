@@ -35,6 +35,12 @@ typedef struct {
   int seed;
   int built;
 
+  /* capacity rule with the streamed placement, and outputs placed over the input */
+  int streamed;
+  int show_plan;
+  long long out_shift;
+  long long out_stride_set;
+
   /* build parameters of the engine under test */
   int lanes;
   int banks;
@@ -126,6 +132,7 @@ int snk_model_new(int seed) {
     c->bad_keydir = -1;
     c->after = -1;
     c->ws_size = -1;
+    c->out_shift = -1;
     c->lanes = 64;
     c->banks = 64;
     c->bank_rows = 512;
@@ -210,6 +217,10 @@ int snk_model_set(int h, const char *name, long long value) {
       {"bank_rows", NULL, &c->bank_rows},
       {"max_log_n", NULL, &c->max_log_n},
       {"max_limbs", NULL, &c->max_limbs},
+      {"streamed", NULL, &c->streamed},
+      {"show_plan", NULL, &c->show_plan},
+      {"out_shift", &c->out_shift, NULL},
+      {"out_stride", &c->out_stride_set, NULL},
   };
   for (size_t i = 0; i < sizeof(table) / sizeof(table[0]); i++) {
     if (strcmp(name, table[i].name)) continue;
@@ -480,6 +491,15 @@ static void layout(snk_case_t *c) {
   free(entry_gal);
 
   c->addr_in = c->chained ? cases[c->after]->addr_out : snk_image_ct(im, ctx, &c->in);
+  c->out_stride = c->out_stride_set > 0 ? (uint64_t)c->out_stride_set : c->out_bytes;
+  if (c->out_shift >= 0 && !c->chained) {
+    /* Outputs from out_shift bytes past the input, with room reserved behind the input */
+    uint64_t in_end = c->addr_in + snk_ct_bytes(ctx, c->level);
+    uint64_t out_end =
+        c->addr_in + (uint64_t)c->out_shift + c->out_stride * (c->nout - 1) + c->out_bytes;
+    if (out_end > in_end) snk_image_reserve(im, out_end - in_end);
+    c->addr_out = c->addr_in + (uint64_t)c->out_shift;
+  }
   c->addr_weight = 0;
   for (int i = 0; i < c->nweights; i++) {
     uint64_t a = snk_image_pt(im, ctx, &c->weights[i]);
@@ -491,8 +511,8 @@ static void layout(snk_case_t *c) {
     uint64_t a = snk_image_pt(im, ctx, &c->masks[i]);
     if (i == 0) c->addr_mask = a;
   }
-  c->out_stride = c->out_bytes;
-  c->addr_out = snk_image_reserve(im, c->out_bytes * c->nout);
+  if (c->out_shift < 0 || c->chained)
+    c->addr_out = snk_image_reserve(im, c->out_stride * (c->nout - 1) + c->out_bytes);
   c->addr_ws = snk_image_reserve(im, (size_t)c->ws_size);
   put_desc(c);
 }
@@ -556,16 +576,57 @@ static int keyed_entries(const snk_case_t *c, int first, int count) {
 }
 
 /*
+ * Whether a ROTSUM output meets the input, and whether one that does starts at another address
+ * (External interface specification, section "Streamed placement"). Outputs lie apart from the
+ * input unless out_shift places output 0 that many bytes past ct_in.
+ */
+static void outputs_meet(const snk_case_t *c, int *meets, int *elsewhere) {
+  long long in_bytes = (long long)snk_ct_bytes(&c->ctx, c->level);
+  long long out_bytes = (long long)snk_ct_bytes(&c->ctx, output_level(c));
+  long long stride = c->out_stride_set > 0 ? c->out_stride_set : out_bytes;
+  *meets = 0;
+  *elsewhere = 0;
+  if (c->op != 2 || c->out_shift < 0) return;
+  for (int o = 0; o < c->outputs; o++) {
+    long long start = c->out_shift + o * stride;
+    if (start >= in_bytes) continue;
+    *meets = 1;
+    if (start != 0) *elsewhere = 1;
+  }
+}
+
+static const char *placement_name(int placement) {
+  static const char *const names[] = {"none", "resident", "spilled", "spilled outputs",
+                                      "streamed"};
+  return names[placement];
+}
+
+/* One line a call, for logs and for the figures of a test's case */
+static void show_call(int index, const snk_call_t *call, const snk_plan_t *plan, int code) {
+  printf("snk_model: call %d level %d R %d O %d%s%s%s: resident %d spilled %d/%d", index,
+         call->level, call->rotations, call->outputs, call->unit ? " unit" : "",
+         call->rescale ? " rescale" : "", call->keyed ? " keyed" : "", plan->resident,
+         plan->spilled, plan->spilled_outputs);
+  if (plan->placement == SNK_PLACE_STREAMED || plan->streamed_first)
+    printf(" streamed %d (J=1 %d, base %d) J_max %d H %d J %d T_d %d buffers %d copy %d",
+           plan->streamed, plan->streamed_first, plan->streamed_base, plan->j_max, plan->groups,
+           plan->group_size, plan->moddown_targets, plan->digit_buffers, plan->copies);
+  printf(" of %d: %s, %lld limbs, %lld bytes, code %d\n", plan->slots,
+         placement_name(plan->placement), plan->limbs, plan->workspace, code);
+}
+
+/*
  * CAPACITY rule, job by job. Returns the code, the workspace the job needs to run (its own
  * part and the largest spill of any call), and the key-directory entry that ends the failing
  * call's entries (0 when the job fails before its first call, ndir when no call fails).
  */
 static int job_capacity(const snk_case_t *c, long long ws_size, long long *need, int *entry,
                         int *failed_call) {
-  snk_build_t build = {c->lanes, c->banks, c->bank_rows};
+  snk_build_t build = {c->lanes, c->banks, c->bank_rows, c->streamed};
   snk_plan_t plan;
   snk_call_t call;
   int status = SNK_OK;
+  memset(&call, 0, sizeof(call));
   int calls = 0;
   *need = 0;
   *entry = c->ndir;
@@ -578,7 +639,9 @@ static int job_capacity(const snk_case_t *c, long long ws_size, long long *need,
     call.unit = 0;
     call.rescale = c->rescale;
     call.keyed = keyed_entries(c, 0, c->ndir);
+    outputs_meet(c, &call.meets, &call.meets_elsewhere);
     status = snk_capacity_call(&build, &c->ctx, &call, ws_size, &plan);
+    if (c->show_plan) show_call(0, &call, &plan, status);
     *need = plan.workspace;
     if (status != SNK_OK) *failed_call = 0;
     return status;
@@ -589,6 +652,9 @@ static int job_capacity(const snk_case_t *c, long long ws_size, long long *need,
   long long own = (long long)(cv->groups + 4) * (64 + 2ll * (l + 1) * (long long)snk_limb_bytes(&c->ctx));
   long long largest = 0;
   *need = own;
+  if (c->show_plan)
+    printf("snk_model: layer G %d m %d p %d p_o %d, own workspace %lld bytes\n", cv->groups,
+           cv->per_group, cv->copies, cv->copies_out, own);
   if (cv->groups > 64 || cv->per_group > 64 || own > ws_size) {
     *entry = 0;
     *failed_call = -1;
@@ -609,6 +675,7 @@ static int job_capacity(const snk_case_t *c, long long ws_size, long long *need,
     call.rescale = (z);                                                            \
     call.keyed = (key);                                                            \
     int code_ = snk_capacity_call(&build, &c->ctx, &call, ws_size - own, &plan);   \
+    if (c->show_plan) show_call(calls, &call, &plan, code_);                       \
     if (plan.workspace > largest) largest = plan.workspace;                        \
     next += (entries);                                                             \
     if (code_ && !status) {                                                        \
@@ -628,6 +695,7 @@ static int job_capacity(const snk_case_t *c, long long ws_size, long long *need,
   if (replications == 0) SNK_CALL(l - 1, 1, 1, 1, 1, 0, 0);
 #undef SNK_CALL
   *need = own + largest;
+  if (c->show_plan) printf("snk_model: job needs %lld bytes of workspace, code %d\n", *need, status);
   return status;
 }
 
@@ -768,7 +836,10 @@ int snk_model_build(int h) {
    * its directory, key headers, weight header and CAPACITY (External interface specification,
    * section "Capacity") */
   int level_ok = c->op == 1 ? c->level >= 2 : !(c->rescale && c->level == 0);
+  int show_plan = c->show_plan;
+  c->show_plan = 0;
   if (desc_ok && level_ok) job_capacity(c, 1ll << 62, &need, &failed_entry, &failed_call);
+  c->show_plan = show_plan;
   if (c->ws_size == -1) c->ws_size = default_workspace(c, need);
   if (c->ws_size == -2) c->ws_size = need;
   if (c->ws_size == -3) c->ws_size = need >= 64 ? need - 64 : 0;

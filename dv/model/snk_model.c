@@ -888,10 +888,138 @@ static int spilled_placement(const snk_call_t *call, int bank, int n, int digits
   return total + 2 * digits + 2 + (call->rescale ? 1 : 0);
 }
 
+/* Pool sizes of a call that every placement reads */
+typedef struct {
+  int n;
+  int digits;
+  int after;
+  int inner;
+  int tables;
+} call_shape_t;
+
+/*
+ * Streamed placement with J accumulators, the given ModDown targets and digit buffers, in the
+ * walk of the interface specification, section "Streamed placement". Returns its slots and
+ * gives F_J.
+ */
+static int streamed_placement(const snk_call_t *call, const call_shape_t *shape, int log_n,
+                              int bank, int j, int targets, int buffers, int *blocks) {
+  int keyed = call->keyed;
+  int rescale = call->rescale ? 1 : 0;
+  int weighted = !shape->after && !call->unit;
+  int ring = (keyed ? 2 * shape->digits : 0) + (weighted ? j : (shape->after ? 1 : 0));
+  int block_slots = (int)((2ll * ring * 4096 + (1ll << log_n) - 1) >> log_n);
+  int total = 1 + rescale + 1 + (keyed ? 0 : 1) + ((keyed || rescale) ? shape->tables : 0);
+  if (keyed) total += 2 + 1 + 2 * j * targets;
+  total += block_slots + (weighted ? (log_n == 12 ? 4 : 2) : 0) + 2 * j + 2;
+  total = round_to_bank(total, bank);
+  total += (keyed ? shape->digits * buffers : 0) + 1 + rescale;
+  *blocks = ring;
+  return round_to_bank(total, bank) + 1;
+}
+
+static int streamed_fits(const snk_call_t *call, const call_shape_t *shape, int log_n, int bank,
+                         int slots, int j, int targets, int buffers, int *total) {
+  int blocks;
+  *total = streamed_placement(call, shape, log_n, bank, j, targets, buffers, &blocks);
+  return *total <= slots && blocks <= 12;
+}
+
+/*
+ * Groups, extras and workspace limbs of a streamed call. Returns 0 when J = 1 does not fit.
+ * The extras come in their order (a second ModDown target, the second digit buffer, further
+ * targets up to n), and the first that does not fit ends them.
+ */
+static int streamed_plan(const snk_call_t *call, const call_shape_t *shape, const snk_ctx_t *ctx,
+                         int bank, snk_plan_t *plan) {
+  int total;
+  int n = shape->n;
+  plan->j_max = 0;
+  for (int j = 1; j <= shape->inner; j++) {
+    if (!streamed_fits(call, shape, ctx->log_n, bank, plan->slots, j, 1, 1, &total)) continue;
+    plan->j_max = j;
+    if (j == 1) plan->streamed_first = total;
+  }
+  if (!plan->j_max) {
+    streamed_fits(call, shape, ctx->log_n, bank, plan->slots, 1, 1, 1, &plan->streamed_first);
+    return 0;
+  }
+  int groups = (shape->inner + plan->j_max - 1) / plan->j_max;
+  int j = (shape->inner + groups - 1) / groups;
+  int targets = 1;
+  int buffers = 1;
+  streamed_fits(call, shape, ctx->log_n, bank, plan->slots, j, 1, 1, &plan->streamed_base);
+  plan->streamed = plan->streamed_base;
+  if (call->keyed) {
+    /* A second target, if n allows one, then the second buffer, then targets up to n */
+    int second = n >= 2 && streamed_fits(call, shape, ctx->log_n, bank, plan->slots, j, 2, 1,
+                                         &total);
+    if (second) {
+      targets = 2;
+      plan->streamed = total;
+    }
+    if ((second || n < 2) &&
+        streamed_fits(call, shape, ctx->log_n, bank, plan->slots, j, targets, 2, &total)) {
+      buffers = 2;
+      plan->streamed = total;
+      while (targets < n &&
+             streamed_fits(call, shape, ctx->log_n, bank, plan->slots, j, targets + 1, 2, &total)) {
+        targets++;
+        plan->streamed = total;
+      }
+    }
+  }
+  plan->groups = groups;
+  plan->group_size = j;
+  plan->moddown_targets = call->keyed ? targets : 0;
+  plan->digit_buffers = call->keyed ? buffers : 0;
+
+  /* Workspace limbs, and the copy of the input */
+  long long limbs = 0;
+  int k = ctx->special;
+  if (call->keyed) limbs += n + 2ll * j * k;
+  if (call->rescale || (shape->after && groups > 1)) limbs += 2ll * call->outputs * n;
+  if (call->keyed && groups > 1) limbs += (long long)shape->digits * k + (shape->digits - 1ll) * n;
+  if (!call->rescale)
+    plan->copies = (shape->after || groups == 1) ? call->meets_elsewhere : call->meets;
+  if (plan->copies) limbs += 2ll * n;
+  plan->limbs = limbs;
+  return 1;
+}
+
+/* Conversion tables share one slot when each fits an eighth of it */
+static int table_slots(const snk_ctx_t *ctx, int n) {
+  int alpha = ctx->alpha;
+  int limit = ctx->n / 8;
+  for (int d = 0; d < ctx->dnum; d++) {
+    if (d * alpha >= n) continue;
+    int sources = ((d + 1) * alpha < n ? (d + 1) * alpha : n) - d * alpha;
+    if (table_words(sources, n - sources + ctx->special) > limit) return 6;
+  }
+  if (table_words(ctx->special, n) > limit) return 6;
+  if (n > 1 && table_words(1, n - 1) > limit) return 6;
+  return 1;
+}
+
+static int bank_of(const snk_build_t *build, const snk_ctx_t *ctx) {
+  int rows = ctx->n / build->lanes;
+  return rows > build->bank_rows ? 1 : build->bank_rows / rows;
+}
+
+int snk_streamed_slots(const snk_build_t *build, const snk_ctx_t *ctx, const snk_call_t *call,
+                       int j) {
+  int n = call->level + 1;
+  int after = call->outputs > call->rotations;
+  call_shape_t shape = {n, (n + ctx->alpha - 1) / ctx->alpha, after,
+                        after ? call->rotations : call->outputs, table_slots(ctx, n)};
+  int blocks;
+  return streamed_placement(call, &shape, ctx->log_n, bank_of(build, ctx), j, 1, 1, &blocks);
+}
+
 int snk_capacity_call(const snk_build_t *build, const snk_ctx_t *ctx, const snk_call_t *call,
                       long long ws_left, snk_plan_t *plan) {
   int rows = ctx->n / build->lanes;
-  int bank = rows > build->bank_rows ? 1 : build->bank_rows / rows;
+  int bank = bank_of(build, ctx);
   int n = call->level + 1;
   int alpha = ctx->alpha;
   int digits = (n + alpha - 1) / alpha;
@@ -901,48 +1029,51 @@ int snk_capacity_call(const snk_build_t *build, const snk_ctx_t *ctx, const snk_
   int weights = (after || call->unit) ? 0 : 4;
   int moddown = after ? 2 * inner : 0;
   int stage = call->rescale ? 1 : 0;
-  int table_limit = ctx->n / 8;
-  int tables = 1;
+  int tables = table_slots(ctx, n);
+  long long limb_bytes = (long long)ctx->n * 9 / 2;
 
   memset(plan, 0, sizeof(*plan));
   plan->slots = (int)((long long)build->banks * build->bank_rows / rows);
   plan->bank_slots = bank;
 
-  /* Conversion tables share one slot when each fits an eighth of it */
-  for (int d = 0; d < ctx->dnum; d++) {
-    if (d * alpha >= n) continue;
-    int sources = ((d + 1) * alpha < n ? (d + 1) * alpha : n) - d * alpha;
-    if (table_words(sources, n - sources + ctx->special) > table_limit) tables = 6;
-  }
-  if (table_words(ctx->special, n) > table_limit) tables = 6;
-  if (call->level > 0 && table_words(1, call->level) > table_limit) tables = 6;
-
-  if (ring > 12) return SNK_ERR_CAPACITY;
-
-  /* Resident */
-  int total = 2 + n + n + tables + 2 * ring + weights + 4 * inner +
-              (call->rescale ? 2 * call->outputs * n : 0) + 2 + moddown;
-  total = round_to_bank(total, bank);
-  total += n + 2 * digits + 2 * inner * ctx->special + 2 + stage;
-  total = round_to_bank(total, bank) + 1;
-  plan->resident = total;
-  if (total <= plan->slots) return SNK_OK;
-  if (!call->keyed) return SNK_ERR_CAPACITY;
-
-  /* Spilled, then with the outputs spilled as well */
+  /* Resident, then spilled with and without the outputs */
+  int keyring_fits = ring <= 12;
+  if (!keyring_fits && !build->streamed) return SNK_ERR_CAPACITY;
   int spill_outputs = 0;
-  plan->spilled = spilled_placement(call, bank, n, digits, tables, ring, weights, inner, moddown,
-                                    alpha, ctx->special, 0);
-  int fits = plan->spilled <= plan->slots;
-  if (!fits && call->rescale) {
-    spill_outputs = 1;
-    plan->spilled_outputs = spilled_placement(call, bank, n, digits, tables, ring, weights, inner,
-                                              moddown, alpha, ctx->special, 1);
-    fits = plan->spilled_outputs <= plan->slots;
+  int fits = 0;
+  if (keyring_fits) {
+    int total = 2 + n + n + tables + 2 * ring + weights + 4 * inner +
+                (call->rescale ? 2 * call->outputs * n : 0) + 2 + moddown;
+    total = round_to_bank(total, bank);
+    total += n + 2 * digits + 2 * inner * ctx->special + 2 + stage;
+    total = round_to_bank(total, bank) + 1;
+    plan->resident = total;
+    if (total <= plan->slots) {
+      plan->placement = SNK_PLACE_RESIDENT;
+      return SNK_OK;
+    }
+    if (!call->keyed && !build->streamed) return SNK_ERR_CAPACITY;
   }
-  if (!fits) return SNK_ERR_CAPACITY;
-
-  long long limbs = n + 2ll * inner * ctx->special + (spill_outputs ? 2ll * call->outputs * n : 0);
-  plan->workspace = limbs * (long long)ctx->n * 9 / 2;
+  if (keyring_fits && call->keyed) {
+    plan->spilled = spilled_placement(call, bank, n, digits, tables, ring, weights, inner,
+                                      moddown, alpha, ctx->special, 0);
+    fits = plan->spilled <= plan->slots;
+    if (!fits && call->rescale) {
+      spill_outputs = 1;
+      plan->spilled_outputs = spilled_placement(call, bank, n, digits, tables, ring, weights,
+                                                inner, moddown, alpha, ctx->special, 1);
+      fits = plan->spilled_outputs <= plan->slots;
+    }
+  }
+  if (fits) {
+    plan->placement = spill_outputs ? SNK_PLACE_SPILLED_OUTPUTS : SNK_PLACE_SPILLED;
+    plan->limbs = n + 2ll * inner * ctx->special + (spill_outputs ? 2ll * call->outputs * n : 0);
+  } else {
+    if (!build->streamed) return SNK_ERR_CAPACITY;
+    call_shape_t shape = {n, digits, after, inner, tables};
+    if (!streamed_plan(call, &shape, ctx, bank, plan)) return SNK_ERR_CAPACITY;
+    plan->placement = SNK_PLACE_STREAMED;
+  }
+  plan->workspace = plan->limbs * limb_bytes;
   return plan->workspace > ws_left ? SNK_ERR_CAPACITY : SNK_OK;
 }

@@ -199,6 +199,8 @@ typedef struct {
   int lanes;
   int banks;
   int bank_rows;
+  /* 0: the order of the tries of release 1.0; 1: the one with the streamed placement */
+  int streamed;
 } snk_build_t;
 
 /* One hoisted rotation sum of a job, as the CAPACITY rule sees it */
@@ -209,20 +211,51 @@ typedef struct {
   int unit;
   int rescale;
   int keyed;
+  /* an output meets the input, and one that meets it starts at another address than ct_in */
+  int meets;
+  int meets_elsewhere;
 } snk_call_t;
 
-/* Slots of each placement tried (0 when not tried) and the workspace bytes of its spills */
+enum {
+  SNK_PLACE_NONE = 0,
+  SNK_PLACE_RESIDENT = 1,
+  SNK_PLACE_SPILLED = 2,
+  SNK_PLACE_SPILLED_OUTPUTS = 3,
+  SNK_PLACE_STREAMED = 4
+};
+
+/*
+ * Slots of each placement tried (0 when not tried), the placement taken and the workspace of
+ * the call. For a streamed call: the slots at J = 1, at the group size J, and at J with its
+ * extras, J_max, the H groups of J, the ModDown targets and digit buffers of the extras, and
+ * whether the call copies its input.
+ */
 typedef struct {
   int slots;
   int bank_slots;
   int resident;
   int spilled;
   int spilled_outputs;
+  int placement;
+  int streamed_first;
+  int streamed_base;
+  int streamed;
+  int j_max;
+  int groups;
+  int group_size;
+  int moddown_targets;
+  int digit_buffers;
+  int copies;
+  long long limbs;
   long long workspace;
 } snk_plan_t;
 
 int snk_capacity_call(const snk_build_t *build, const snk_ctx_t *ctx, const snk_call_t *call,
                       long long ws_left, snk_plan_t *plan);
+
+/* Slots of the streamed placement with j accumulators, one ModDown target and one digit buffer */
+int snk_streamed_slots(const snk_build_t *build, const snk_ctx_t *ctx, const snk_call_t *call,
+                       int j);
 
 /* CKKS host side: PRNG, encoding, keys, encryption */
 typedef struct {

@@ -550,10 +550,10 @@ static int predict_case(const char *const *names, const long long *values, int c
 static void check_capacity(void) {
   snk_ctx_t ctx;
   snk_plan_t plan;
-  snk_build_t full = {64, 64, 512};
-  snk_build_t reduced = {8, 8, 4096};
-  snk_call_t wide = {31, 3, 2, 0, 1, 1};
-  snk_call_t small = {4, 4, 2, 0, 0, 1};
+  snk_build_t full = {64, 64, 512, 0};
+  snk_build_t reduced = {8, 8, 4096, 0};
+  snk_call_t wide = {31, 3, 2, 0, 1, 1, 0, 0};
+  snk_call_t small = {4, 4, 2, 0, 0, 1, 0, 0};
   int status;
 
   snk_ctx_init(&ctx, 12, 31, 12, 3);
@@ -630,6 +630,246 @@ static void check_capacity(void) {
     CASE("DESC: gap 2 over 2 channels", 42, 1, SNK_ERR_DESC, "op", "log_n", "top", "special",
          "dnum", "height", "width", "channels_in", "channels_out", "gap", "kernel", "stride",
          "depthwise");
+  }
+}
+
+/* Streamed placement: the figures of the interface and microarchitecture documents */
+
+/* The capacity rule reads only N, k, dnum and alpha of a context, so no tables are made */
+static snk_ctx_t plan_ctx(int log_n, int top, int special, int dnum) {
+  snk_ctx_t ctx;
+  memset(&ctx, 0, sizeof(ctx));
+  ctx.log_n = log_n;
+  ctx.n = 1 << log_n;
+  ctx.slots = ctx.n / 2;
+  ctx.top = top;
+  ctx.special = special;
+  ctx.dnum = dnum;
+  ctx.alpha = (top + dnum) / dnum;
+  ctx.nprimes = top + 1 + special;
+  return ctx;
+}
+
+static snk_plan_t plan_call(const snk_build_t *build, const snk_ctx_t *ctx, int level, int rotations,
+                            int outputs, int unit, int rescale, int keyed, int meets,
+                            int elsewhere, long long ws, int *code) {
+  snk_call_t call = {level, rotations, outputs, unit, rescale, keyed, meets, elsewhere};
+  snk_plan_t plan;
+  *code = snk_capacity_call(build, ctx, &call, ws, &plan);
+  return plan;
+}
+
+static int streamed_is(const snk_plan_t *p, int first, int base, int slots, int j_max, int groups,
+                       int j, int targets, int buffers, int copies, long long limbs) {
+  return p->placement == SNK_PLACE_STREAMED && (first < 0 || p->streamed_first == first) &&
+         (base < 0 || p->streamed_base == base) && (slots < 0 || p->streamed == slots) &&
+         p->j_max == j_max && p->groups == groups && p->group_size == j &&
+         (targets < 0 || p->moddown_targets == targets) &&
+         (buffers < 0 || p->digit_buffers == buffers) && p->copies == copies &&
+         p->limbs == limbs;
+}
+
+/* Code of a case at a given ws_size with the streamed rule, from its parameters alone */
+static int predict_streamed(const char *const *names, const long long *values, int count,
+                            long long ws) {
+  int h = snk_model_new(1);
+  for (int i = 0; i < count; i++) snk_model_set(h, names[i], values[i]);
+  snk_model_set(h, "streamed", 1);
+  snk_model_set(h, "ws_size", ws);
+  int code = snk_model_predict(h);
+  snk_model_free(h);
+  return code;
+}
+
+/* Runs with exactly the workspace, ends with CAPACITY one beat short */
+#define PREDICT_NEED(what, need, ...)                                                      \
+  do {                                                                                    \
+    const char *names_[] = {__VA_ARGS__};                                                 \
+    int count_ = (int)(sizeof(names_) / sizeof(names_[0]));                               \
+    check(predict_streamed(names_, values_, count_, need) == SNK_OK &&                     \
+              predict_streamed(names_, values_, count_, (need) - 64) == SNK_ERR_CAPACITY, \
+          what);                                                                          \
+  } while (0)
+
+/*
+ * Largest streamed placement at J = 1 over every call within the ranges: n and L + 1 to 32,
+ * k to 32 with L + 1 + k to 64, dnum 1 to 4, weights before or after ModDown or units, and
+ * with and without keys and RESCALE
+ */
+static int largest_first(const snk_build_t *build, int log_n) {
+  int largest = 0;
+  for (int limbs = 1; limbs <= 32; limbs++) {
+    for (int dnum = 1; dnum <= 4; dnum++) {
+      for (int special = 1; special <= 32 && limbs + special <= 64; special++) {
+        snk_ctx_t ctx = plan_ctx(log_n, limbs - 1, special, dnum);
+        for (int n = 1; n <= limbs; n++) {
+          for (int shape = 0; shape < 24; shape++) {
+            int after = shape % 3 == 1;
+            int unit = shape % 3 == 2;
+            int rescale = (shape / 3) % 2;
+            int keyed = (shape / 6) % 2;
+            int outputs = after ? 2 : 1;
+            if (shape / 12 && !after) outputs = 2;
+            int rotations = after ? 1 : 2;
+            snk_call_t call = {n - 1, rotations, outputs, unit, rescale, keyed, 0, 0};
+            int slots = snk_streamed_slots(build, &ctx, &call, 1);
+            if (slots > largest) largest = slots;
+          }
+        }
+      }
+    }
+  }
+  return largest;
+}
+
+static void check_streamed(void) {
+  snk_build_t full = {64, 64, 512, 1};
+  snk_build_t reduced = {8, 8, 4096, 1};
+  snk_build_t full_old = {64, 64, 512, 0};
+  snk_build_t reduced_old = {8, 8, 4096, 0};
+  snk_ctx_t ctx;
+  snk_plan_t p;
+  int code;
+  long long big = 1ll << 40;
+
+  /* Few limbs at 2^16: 9 limbs of 294,912 bytes */
+  ctx = plan_ctx(16, 2, 3, 1);
+  p = plan_call(&full, &ctx, 2, 1, 1, 0, 0, 1, 0, 0, 2654208, &code);
+  check(code == SNK_OK && p.resident == 39 && p.spilled == 34 &&
+            streamed_is(&p, 18, 18, 23, 1, 1, 1, 3, 2, 0, 9) && p.workspace == 2654208,
+        "streamed: few limbs at 2^16 take 39, 34 and 18 slots, 23 with the extras, 9 limbs");
+  p = plan_call(&full, &ctx, 2, 1, 1, 0, 0, 1, 0, 0, 2654208 - 64, &code);
+  check(code == SNK_ERR_CAPACITY, "streamed: few limbs at 2^16 with a beat less workspace");
+  p = plan_call(&full_old, &ctx, 2, 1, 1, 0, 0, 1, 0, 0, big, &code);
+  check(code == SNK_ERR_CAPACITY && p.placement == SNK_PLACE_NONE,
+        "streamed: few limbs at 2^16 end with CAPACITY by the rule of release 1.0");
+
+  /* The same call on 32 limbs, and the two forms of the budget */
+  ctx = plan_ctx(16, 31, 12, 3);
+  p = plan_call(&full, &ctx, 31, 8, 1, 0, 0, 1, 0, 0, big, &code);
+  check(code == SNK_OK && streamed_is(&p, 20, 20, 31, 1, 1, 1, 5, 2, 0, 56),
+        "streamed: 32 limbs at 2^16, dnum 3, R = 8 take 31 slots with T_d 5 and 56 limbs");
+  ctx = plan_ctx(16, 31, 12, 4);
+  p = plan_call(&full, &ctx, 31, 8, 1, 0, 1, 1, 0, 0, big, &code);
+  check(code == SNK_OK && streamed_is(&p, 24, 24, 32, 1, 1, 1, 3, 2, 0, 32 + 24 + 64),
+        "streamed: budget at 2^16, dnum 4 with RESCALE takes 24 slots, 32 with the extras");
+
+  /* The calls of the 32x32x32 layer at 2^16 */
+  ctx = plan_ctx(16, 31, 12, 3);
+  p = plan_call(&full, &ctx, 31, 9, 32, 0, 0, 1, 0, 0, big, &code);
+  check(code == SNK_OK && p.resident == 392 && p.spilled == 155 &&
+            streamed_is(&p, -1, 26, 32, 4, 3, 3, 2, 1, 0, 2252),
+        "streamed: kernel call of 32 outputs in three groups of rotations, 2,252 limbs");
+  p = plan_call(&full, &ctx, 31, 2, 1, 1, 0, 1, 0, 0, big, &code);
+  check(code == SNK_OK && p.resident == 150 && p.spilled == 115 &&
+            streamed_is(&p, 18, 18, 31, 1, 1, 1, -1, 2, 0, 56),
+        "streamed: channel sum, 31 slots and 56 limbs");
+  p = plan_call(&full, &ctx, 31, 2, 1, 1, 1, 1, 0, 0, big, &code);
+  check(code == SNK_OK && p.resident == 215 && p.spilled == 180 && p.spilled_outputs == 117 &&
+            streamed_is(&p, -1, -1, 31, 1, 1, 1, -1, 2, 0, 120),
+        "streamed: last channel sum with RESCALE, 31 slots and 120 limbs");
+  p = plan_call(&full, &ctx, 30, 1, 1, 0, 0, 0, 0, 0, big, &code);
+  check(code == SNK_OK && p.resident == 153 && p.spilled == 0 &&
+            streamed_is(&p, 12, 12, 12, 1, 1, 1, 0, 0, 0, 0) && p.workspace == 0,
+        "streamed: placement by rotation 0 takes 12 slots and no workspace");
+  p = plan_call(&full, &ctx, 30, 1, 1, 0, 0, 1, 0, 0, big, &code);
+  check(code == SNK_OK && p.resident == 153 && p.spilled == 119 &&
+            streamed_is(&p, -1, -1, 31, 1, 1, 1, -1, 2, 0, 55),
+        "streamed: keyed placement at n = 31, 31 slots and 55 limbs");
+  p = plan_call(&full, &ctx, 30, 1, 1, 1, 1, 0, 0, 0, big, &code);
+  check(code == SNK_OK && p.resident == 210 && p.spilled == 0 &&
+            streamed_is(&p, 12, 12, 12, 1, 1, 1, 0, 0, 0, 62),
+        "streamed: final rescale takes 12 slots and 62 limbs");
+  p = plan_call(&full_old, &ctx, 30, 1, 1, 0, 0, 0, 0, 0, big, &code);
+  check(code == SNK_ERR_CAPACITY, "streamed: placement by rotation 0 fails by release 1.0");
+  {
+    long long values_[] = {1, 16, 31, 12, 3, 32, 32, 32, 32, 1, 3, 1, 0};
+    PREDICT_NEED("streamed: the 32x32x32 layer at 2^16 needs 1,343,621,376 bytes",
+                 1343621376ll, "op", "log_n", "top", "special", "dnum", "height", "width",
+                 "channels_in", "channels_out", "gap", "kernel", "stride", "depthwise");
+  }
+
+  /* Outputs over the input at 2^16 */
+  ctx = plan_ctx(16, 31, 12, 3);
+  p = plan_call(&full, &ctx, 31, 8, 8, 0, 0, 1, 1, 0, big, &code);
+  check(code == SNK_OK && streamed_is(&p, -1, 29, 29, 3, 3, 3, 1, 1, 1, 268) &&
+            p.workspace == 79036416,
+        "streamed: O = 8 on the input in three groups copies it, 268 limbs");
+  p = plan_call(&full, &ctx, 31, 8, 2, 0, 0, 1, 1, 0, big, &code);
+  check(code == SNK_OK && streamed_is(&p, -1, 24, 31, 2, 1, 2, 2, 2, 0, 80),
+        "streamed: O = 2 at the input's address in one group makes no copy, 80 limbs");
+  p = plan_call(&full, &ctx, 31, 8, 2, 0, 0, 1, 1, 1, big, &code);
+  check(code == SNK_OK && streamed_is(&p, -1, 24, 31, 2, 1, 2, 2, 2, 1, 144),
+        "streamed: O = 2 meeting the input elsewhere copies it");
+  p = plan_call(&full, &ctx, 31, 8, 8, 0, 1, 1, 1, 1, big, &code);
+  check(code == SNK_OK && streamed_is(&p, -1, 31, 31, 3, 3, 3, 1, 1, 0, 716) &&
+            p.workspace == 211156992,
+        "streamed: O = 8 with RESCALE over the input makes no copy, 716 limbs");
+  p = plan_call(&full, &ctx, 31, 9, 32, 0, 0, 1, 1, 0, big, &code);
+  check(code == SNK_OK && p.groups == 3 && p.copies == 0 && p.limbs == 2252,
+        "streamed: R = 9, O = 32 with output 0 on the input makes no copy");
+  {
+    long long values_[] = {2, 16, 31, 12, 3, 8, 8, 0, 1, 2, 3, 4, 5, 6, 7, 8};
+    PREDICT_NEED("streamed: ROTSUM of 8 outputs over its input needs 79,036,416 bytes",
+                 79036416ll, "op", "log_n", "top", "special", "dnum", "rotations", "outputs",
+                 "out_shift", "rot0", "rot1", "rot2", "rot3", "rot4", "rot5", "rot6", "rot7");
+  }
+  {
+    long long values_[] = {2, 16, 31, 12, 3, 8, 2, 0, 1, 2, 3, 4, 5, 6, 7, 8};
+    PREDICT_NEED("streamed: ROTSUM of 2 outputs from its input needs 80 limbs", 80ll * 294912,
+                 "op", "log_n", "top", "special", "dnum", "rotations", "outputs", "out_shift",
+                 "rot0", "rot1", "rot2", "rot3", "rot4", "rot5", "rot6", "rot7");
+  }
+  {
+    long long values_[] = {2, 16, 31, 12, 3, 8, 8, 1, 0, 1, 2, 3, 4, 5, 6, 7, 8};
+    PREDICT_NEED("streamed: ROTSUM of 8 outputs with RESCALE needs 211,156,992 bytes",
+                 211156992ll, "op", "log_n", "top", "special", "dnum", "rotations", "outputs",
+                 "rescale", "out_shift", "rot0", "rot1", "rot2", "rot3", "rot4", "rot5", "rot6",
+                 "rot7");
+  }
+
+  /* Reduced build at 2^12: the first example, and weights after ModDown in two groups */
+  ctx = plan_ctx(12, 31, 12, 3);
+  p = plan_call(&reduced, &ctx, 31, 3, 2, 0, 1, 1, 0, 0, big, &code);
+  check(code == SNK_OK && p.resident == 329 && p.spilled == 257 && p.spilled_outputs == 129 &&
+            streamed_is(&p, 41, 49, -1, 2, 1, 2, -1, -1, 0, 208) && p.workspace == 3833856,
+        "streamed: reduced ROTSUM on 32 limbs takes 41 and 49 slots, H = 1, 208 limbs");
+  p = plan_call(&reduced_old, &ctx, 31, 3, 2, 0, 1, 1, 0, 0, big, &code);
+  check(code == SNK_ERR_CAPACITY, "streamed: the same by release 1.0 ends with CAPACITY");
+  ctx = plan_ctx(12, 31, 20, 4);
+  p = plan_call(&reduced, &ctx, 31, 8, 9, 0, 0, 1, 0, 0, big, &code);
+  check(code == SNK_OK && streamed_is(&p, 49, 57, -1, 4, 2, 4, -1, -1, 0, 944) &&
+            p.workspace == 17399808,
+        "streamed: weights after ModDown, J_max 4, two groups of 4, 944 limbs");
+  {
+    long long values_[] = {2, 12, 31, 12, 3, 3, 2, 1, 8, 8, 4096, 12, 1, 2, 3};
+    PREDICT_NEED("streamed: reduced ROTSUM on 32 limbs needs 3,833,856 bytes", 3833856ll, "op",
+                 "log_n", "top", "special", "dnum", "rotations", "outputs", "rescale", "lanes",
+                 "banks", "bank_rows", "max_log_n", "rot0", "rot1", "rot2");
+  }
+
+  /* A key ring over 12 entries now streams: R = O = 9 on two digits */
+  ctx = plan_ctx(12, 4, 3, 2);
+  p = plan_call(&full_old, &ctx, 4, 9, 9, 0, 0, 1, 0, 0, big, &code);
+  check(code == SNK_ERR_CAPACITY, "streamed: F = 13 ends with CAPACITY by release 1.0");
+  p = plan_call(&full, &ctx, 4, 9, 9, 0, 0, 1, 0, 0, big, &code);
+  check(code == SNK_OK && p.placement == SNK_PLACE_STREAMED && p.resident == 0 && p.spilled == 0 &&
+            p.j_max == 8 && p.groups == 2 && p.group_size == 5,
+        "streamed: F = 13 skips resident and spilled and runs in two groups");
+
+  /* Largest placement at J = 1 of every call within the ranges */
+  {
+    static const int expect[6] = {49, 41, 27, 25, 24, 49};
+    int ok = 1;
+    for (int i = 0; i < 6; i++) {
+      int got = largest_first(i < 5 ? &full : &reduced, i < 5 ? 12 + i : 12);
+      if (got != expect[i]) {
+        printf("largest streamed placement at J = 1, %s 2^%d: %d, expected %d\n",
+               i < 5 ? "full" : "reduced", i < 5 ? 12 + i : 12, got, expect[i]);
+        ok = 0;
+      }
+    }
+    check(ok, "streamed: largest placement at J = 1 on each build and N");
   }
 }
 
@@ -883,6 +1123,9 @@ static const limit_build_t limit_builds[2] = {
 
 static limit_cell_t limit_cells[2][5][LIMIT_SHAPES];
 
+/* 1 sweeps the order of the tries with the streamed placement */
+static int limit_streamed;
+
 static snk_conv_t limit_conv(const limit_shape_t *shape, int slots) {
   snk_conv_t cv;
   memset(&cv, 0, sizeof(cv));
@@ -921,14 +1164,14 @@ static int limit_special(int limbs, int dnum, int plus) {
  * minutes. limit_confirm checks each limit against the model's own job prediction.
  */
 static int limit_job(const limit_build_t *target, snk_ctx_t *ctx, const limit_shape_t *shape) {
-  snk_build_t build = {target->lanes, target->banks, target->bank_rows};
+  snk_build_t build = {target->lanes, target->banks, target->bank_rows, limit_streamed};
   snk_plan_t plan;
   int l = ctx->top;
 
   if (ctx->log_n > target->max_log_n) return SNK_ERR_DESC;
   if (shape->op == 2) {
     if (shape->rescale && l == 0) return SNK_ERR_LEVEL;
-    snk_call_t call = {l, shape->rotations, shape->outputs, 0, shape->rescale, 1};
+    snk_call_t call = {l, shape->rotations, shape->outputs, 0, shape->rescale, 1, 0, 0};
     return snk_capacity_call(&build, ctx, &call, LIMIT_WORKSPACE, &plan);
   }
 
@@ -949,31 +1192,31 @@ static int limit_job(const limit_build_t *target, snk_ctx_t *ctx, const limit_sh
   int failed = 0;
 
   /* kernel, then per group the channel sums or a rescale, and the placement */
-  snk_call_t kernel = {l, f2, cv.groups, 0, 0, limit_keyed(dir, 0, f2, entries)};
+  snk_call_t kernel = {l, f2, cv.groups, 0, 0, limit_keyed(dir, 0, f2, entries), 0, 0};
   failed |= snk_capacity_call(&build, ctx, &kernel, left, &plan);
   for (int g = 0; g < cv.groups; g++) {
     for (int s = 0; s < sums; s++) {
-      snk_call_t sum = {l, 2, 1, 1, s == sums - 1, 1};
+      snk_call_t sum = {l, 2, 1, 1, s == sums - 1, 1, 0, 0};
       failed |= snk_capacity_call(&build, ctx, &sum, left, &plan);
       next += 2;
     }
     if (sums == 0) {
-      snk_call_t rescale = {l, 1, 1, 1, 1, 0};
+      snk_call_t rescale = {l, 1, 1, 1, 1, 0, 0, 0};
       failed |= snk_capacity_call(&build, ctx, &rescale, left, &plan);
     }
     snk_call_t place = {l - 1, cv.per_group, 1, 0, 0,
-                        limit_keyed(dir, next, cv.per_group, entries)};
+                        limit_keyed(dir, next, cv.per_group, entries), 0, 0};
     failed |= snk_capacity_call(&build, ctx, &place, left, &plan);
     next += cv.per_group;
   }
 
   /* replication, or the final rescale */
   for (int e = 0; e < replications; e++) {
-    snk_call_t copy = {l - 1, 2, 1, 1, e == replications - 1, 1};
+    snk_call_t copy = {l - 1, 2, 1, 1, e == replications - 1, 1, 0, 0};
     failed |= snk_capacity_call(&build, ctx, &copy, left, &plan);
   }
   if (replications == 0) {
-    snk_call_t rescale = {l - 1, 1, 1, 1, 1, 0};
+    snk_call_t rescale = {l - 1, 1, 1, 1, 1, 0, 0, 0};
     failed |= snk_capacity_call(&build, ctx, &rescale, left, &plan);
   }
   free(dir);
@@ -984,12 +1227,13 @@ static int limit_job(const limit_build_t *target, snk_ctx_t *ctx, const limit_sh
 static int limit_predict(const limit_build_t *target, int log_n, const limit_shape_t *shape,
                          int limbs, int dnum, int special) {
   int h = snk_model_new(1);
-  const char *names[] = {"op",    "log_n", "top",       "special",   "dnum",     "ws_size",
-                         "lanes", "banks", "bank_rows", "max_log_n", "max_limbs"};
-  long long values[] = {shape->op,         log_n,          limbs - 1,         special,
-                        dnum,              LIMIT_WORKSPACE, target->lanes,     target->banks,
-                        target->bank_rows, target->max_log_n, 32};
-  for (int i = 0; i < 11; i++) snk_model_set(h, names[i], values[i]);
+  const char *names[] = {"op",        "log_n",     "top",       "special",
+                         "dnum",      "ws_size",   "lanes",     "banks",
+                         "bank_rows", "max_log_n", "max_limbs", "streamed"};
+  long long values[] = {shape->op,      log_n,         limbs - 1,         special,
+                        dnum,           LIMIT_WORKSPACE, target->lanes,   target->banks,
+                        target->bank_rows, target->max_log_n, 32,         limit_streamed};
+  for (int i = 0; i < 12; i++) snk_model_set(h, names[i], values[i]);
   if (shape->op == 2) {
     snk_model_set(h, "rotations", shape->rotations);
     snk_model_set(h, "outputs", shape->outputs);
@@ -1096,8 +1340,9 @@ static void limit_table(void) {
  * The largest n = L + 1 that completes for each build, ring degree and job shape, over
  * dnum 1 to 4 and k = alpha or alpha + 1, with the workspace at its largest
  */
-static int limits(void) {
+static int limits(int streamed) {
   int ok = 1;
+  limit_streamed = streamed;
   limit_sweep();
   for (int b = 0; b < 2; b++) {
     for (int log_n = 12; log_n <= limit_builds[b].max_log_n; log_n++) {
@@ -1134,6 +1379,24 @@ static int limits(void) {
   return ok ? 0 : 1;
 }
 
+/* Placement and workspace of each call of a case given as NAME=VALUE words, with its code */
+static int plan_tool(int argc, char **argv) {
+  int h = snk_model_new(1);
+  snk_model_set(h, "show_plan", 1);
+  for (int i = 0; i < argc; i++) {
+    char name[64];
+    long long value;
+    if (sscanf(argv[i], "%63[^=]=%lld", name, &value) != 2 || snk_model_set(h, name, value)) {
+      fprintf(stderr, "plan: cannot read %s\n", argv[i]);
+      snk_model_free(h);
+      return 2;
+    }
+  }
+  printf("code %d\n", snk_model_predict(h));
+  snk_model_free(h);
+  return 0;
+}
+
 int main(int argc, char **argv) {
   if (argc >= 2 && !strcmp(argv[1], "ntt")) return ntt_tool(0);
   if (argc >= 2 && !strcmp(argv[1], "intt")) return ntt_tool(1);
@@ -1149,10 +1412,14 @@ int main(int argc, char **argv) {
   if (argc >= 2 && !strcmp(argv[1], "accuracy")) {
     return accuracy(argc >= 3 ? argv[2] : "accuracy_case.txt");
   }
-  if (argc >= 2 && !strcmp(argv[1], "limits")) return limits();
+  if (argc >= 2 && !strcmp(argv[1], "plan")) return plan_tool(argc - 2, argv + 2);
+  if (argc >= 2 && !strcmp(argv[1], "limits")) {
+    return limits(argc >= 3 && !strcmp(argv[2], "streamed"));
+  }
   if (argc >= 2 && strcmp(argv[1], "check")) {
     fprintf(stderr,
-            "usage: %s [check | accuracy FILE | primes [COUNT] | ntt | intt | bconv | limits]\n",
+            "usage: %s [check | accuracy FILE | primes [COUNT] | ntt | intt | bconv | limits "
+            "[streamed] | plan NAME=VALUE...]\n",
             argv[0]);
     return 2;
   }
@@ -1168,6 +1435,7 @@ int main(int argc, char **argv) {
   check_rotsums();
   check_convs();
   check_capacity();
+  check_streamed();
   check_chain();
   check_keydir_order();
   printf("%d passed, %d failed\n", passed, failed);
