@@ -8,7 +8,7 @@ RTL_full := rtl/snk_rtl.f
 RTL_reduced := rtl/snk_reduced.f
 SIM_FILES := rtl/snk_chk.f
 
-.PHONY: all lint test test-release test-model accuracy elab formal clean
+.PHONY: all lint test test-release test-streamed test-model accuracy elab formal clean
 
 all: lint test elab
 
@@ -34,6 +34,14 @@ test: test-model
 test-release:
 	$(PYTHON) dv/run_tests.py --list dv/tests_release.txt --known dv/known_failures.txt --build $(BUILD)/tests \
 	  --simulators "sim verilator"
+
+# Rows of the streamed placement, which the engine of this release does not have: they fail
+# today, with CAPACITY where a streamed call should run, and stay out of CI
+STREAMED_TIMEOUT ?= 3600
+
+test-streamed:
+	$(PYTHON) dv/run_tests.py --list dv/tests_streamed.txt --known /dev/null --build $(BUILD)/tests \
+	  --simulators "sim verilator" --timeout $(STREAMED_TIMEOUT)
 
 MODEL_SOURCES := dv/model/snk_model.c dv/model/snk_ckks.c dv/model/snk_image.c dv/model/snk_dpi.c
 

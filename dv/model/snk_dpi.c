@@ -38,6 +38,7 @@ typedef struct {
   /* capacity rule with the streamed placement, and outputs placed over the input */
   int streamed;
   int show_plan;
+  int streamed_calls;
   long long out_shift;
   long long out_stride_set;
 
@@ -620,7 +621,7 @@ static void show_call(int index, const snk_call_t *call, const snk_plan_t *plan,
  * part and the largest spill of any call), and the key-directory entry that ends the failing
  * call's entries (0 when the job fails before its first call, ndir when no call fails).
  */
-static int job_capacity(const snk_case_t *c, long long ws_size, long long *need, int *entry,
+static int job_capacity(snk_case_t *c, long long ws_size, long long *need, int *entry,
                         int *failed_call) {
   snk_build_t build = {c->lanes, c->banks, c->bank_rows, c->streamed};
   snk_plan_t plan;
@@ -631,6 +632,7 @@ static int job_capacity(const snk_case_t *c, long long ws_size, long long *need,
   *need = 0;
   *entry = c->ndir;
   *failed_call = 1 << 30;
+  c->streamed_calls = 0;
 
   if (c->op == 2) {
     call.level = c->level;
@@ -642,6 +644,7 @@ static int job_capacity(const snk_case_t *c, long long ws_size, long long *need,
     outputs_meet(c, &call.meets, &call.meets_elsewhere);
     status = snk_capacity_call(&build, &c->ctx, &call, ws_size, &plan);
     if (c->show_plan) show_call(0, &call, &plan, status);
+    c->streamed_calls = plan.placement == SNK_PLACE_STREAMED;
     *need = plan.workspace;
     if (status != SNK_OK) *failed_call = 0;
     return status;
@@ -676,6 +679,7 @@ static int job_capacity(const snk_case_t *c, long long ws_size, long long *need,
     call.keyed = (key);                                                            \
     int code_ = snk_capacity_call(&build, &c->ctx, &call, ws_size - own, &plan);   \
     if (c->show_plan) show_call(calls, &call, &plan, code_);                       \
+    c->streamed_calls += plan.placement == SNK_PLACE_STREAMED;                     \
     if (plan.workspace > largest) largest = plan.workspace;                        \
     next += (entries);                                                             \
     if (code_ && !status) {                                                        \
@@ -909,6 +913,7 @@ int snk_model_predict(int h) {
   if (!c || c->built) return -1;
   snk_case_t t = *c;
   int status = SNK_OK;
+  t.show_plan = 0;
   if (t.level < 0) t.level = t.top;
   if (snk_ctx_init(&t.ctx, t.log_n, t.top, t.special, t.dnum)) return SNK_ERR_DESC;
   if (!context_fits_build(&t)) status = SNK_ERR_DESC;
@@ -982,6 +987,11 @@ void snk_model_image_beat(int h, long long offset, uint32_t *beat) {
 int snk_model_expect_status(int h) {
   snk_case_t *c = get(h);
   return c && c->built ? c->status : -1;
+}
+
+int snk_model_streamed_calls(int h) {
+  snk_case_t *c = get(h);
+  return c && c->built ? c->streamed_calls : -1;
 }
 
 int snk_model_keydir_entries(int h) {

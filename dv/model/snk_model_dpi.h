@@ -23,6 +23,7 @@ extern "C" {
  *   import "DPI-C" function longint  snk_model_addr(input int h, input string name);
  *   import "DPI-C" function void     snk_model_image_beat(input int h, input longint offset, output bit [511:0] beat);
  *   import "DPI-C" function int      snk_model_expect_status(input int h);
+ *   import "DPI-C" function int      snk_model_streamed_calls(input int h);
  *   import "DPI-C" function int      snk_model_keydir_entries(input int h);
  *   import "DPI-C" function int      snk_model_expect_keydir(input int h, input int entry);
  *   import "DPI-C" function int      snk_model_expect_level(input int h);
@@ -114,6 +115,12 @@ void snk_model_image_beat(int h, long long offset, uint32_t *beat);
  * A case chained to one that fails is never started, and its code here is not used.
  */
 int snk_model_expect_status(int h);
+
+/*
+ * Calls of the built case that take the streamed placement by the case's rule, over every call
+ * of the job (always 0 by the rule of release 1.0).
+ */
+int snk_model_streamed_calls(int h);
 
 /* Entries of the case's key directory. */
 int snk_model_keydir_entries(int h);

@@ -25,6 +25,7 @@ package snk_tb_pkg;
   import "DPI-C" function longint snk_model_image_size(input int h);
   import "DPI-C" function longint snk_model_addr(input int h, input string name);
   import "DPI-C" function int snk_model_expect_status(input int h);
+  import "DPI-C" function int snk_model_streamed_calls(input int h);
   import "DPI-C" function int snk_model_keydir_entries(input int h);
   import "DPI-C" function int snk_model_expect_keydir(input int h, input int entry);
   import "DPI-C" function int snk_model_expect_level(input int h);

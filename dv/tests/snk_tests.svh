@@ -35,6 +35,7 @@
 `include "test_meet.svh"
 `include "test_conv_calls.svh"
 `include "test_outcomes.svh"
+`include "test_streamed.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -91,6 +92,13 @@
       "record_irq": test_record_irq();
       "sleep_compute": test_sleep_compute();
       "context_refill": test_context_refill();
+      "stream_2p16": test_stream_2p16();
+      "stream_unkeyed": test_stream_unkeyed();
+      "stream_layer": test_stream_layer();
+      "stream_in_place": test_stream_in_place();
+      "stream_abort": test_stream_abort();
+      "stream_rd_error": test_stream_rd_error();
+      "stream_ws_size": test_stream_ws_size();
       default: fail("tb", $sformatf("no test named %s", name));
     endcase
   endtask

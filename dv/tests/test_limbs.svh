@@ -1,4 +1,5 @@
-// Rotation sums at N = 2^12 on every limb of the build, and a final digit of one limb
+// Rotation sums at N = 2^12 on every limb of the build, a final digit of one limb, and with the
+// streamed placement a layer on every limb
 
   task automatic test_all_limbs();
     job_t jobs[$];
@@ -8,8 +9,10 @@
     int unsigned top = MAX_LIMBS - 1;
     int unsigned dnum = 3;
     int unsigned special = (MAX_LIMBS + dnum - 1) / dnum + 1;
+    bit streamed = $test$plusargs("STREAMED");
 
-    watchdog.set_budget(12_000_000, "all_limbs");
+    // Streamed, each call walks the limbs once for each group and streams every key block
+    watchdog.set_budget(streamed ? 80_000_000 : 12_000_000, "all_limbs");
     mem.set_latency(random.range(20, 120), random.range(10, 60));
     mem.set_stalls(random.range(0, 20), random.range(0, 20), random.range(0, 20), random.range(0, 20),
                    random.range(0, 20));
@@ -37,12 +40,22 @@
     if (!load_case(handle, CaseBase + CaseSpacing, job)) return;
     jobs.push_back(job);
 
+    // With the streamed placement a layer runs on every limb too: a 3x3 layer over a full
+    // ciphertext of two channels, whose placement of group 0 and final rescale have no keys
+    if (streamed) begin
+      handle = new_case(seed_value * 17 + 3);
+      setup_conv(handle, 12, top, special, dnum, 32, 32, 2, 2, 1, 3, 1, 0);
+      case_set(handle, "tag", 32'ha11d_0003);
+      if (!load_case(handle, CaseBase + 2 * CaseSpacing, job)) return;
+      jobs.push_back(job);
+    end
+
     foreach (jobs[i]) poison_outputs(jobs[i]);
     foreach (jobs[i]) post_job(jobs[i]);
     set_enable(1);
     doorbell();
     // On a build whose scratchpad cannot hold every limb the model expects CAPACITY
-    finish_jobs(jobs, 6_000_000);
+    finish_jobs(jobs, streamed ? 40_000_000 : 6_000_000);
     foreach (jobs[i]) snk_model_free(jobs[i].handle);
   endtask
 

@@ -37,11 +37,12 @@
 
   // Limb slots of the scratchpad at N = 2^12. On a small scratchpad (64 slots in the reduced
   // build) a call at level 5 or more does not fit, so the draw keeps most jobs at level 4 or
-  // less there.
+  // less there. With +STREAMED such a call streams, and half the chains may take every limb.
   localparam int unsigned RandomSpadSlots = BANKS * BANK_ROWS / ((1 << RandomLogN) / LANES);
 
   function automatic int unsigned level_cap();
-    if (RandomSpadSlots >= 128 || random.chance(10)) return MAX_LIMBS - 1;
+    if (RandomSpadSlots >= 128 || random.chance($test$plusargs("STREAMED") ? 50 : 10))
+      return MAX_LIMBS - 1;
     return 4;
   endfunction
 
@@ -178,7 +179,11 @@
   function automatic void draw_ring(inout draw_t draw, input int unsigned needed,
                                     input int unsigned cap);
     int slack = random.chance(10) ? -1 : int'(random.range(0, 1));
-    int level = int'(needed) + slack;
+    int level;
+    // With +STREAMED half the chains start higher, where the calls stream on a small scratchpad
+    if ($test$plusargs("STREAMED") && cap > needed && random.chance(50))
+      slack = random.range(0, cap - needed);
+    level = int'(needed) + slack;
     if (level < 0) level = 0;
     if (level > int'(cap)) level = cap;
     draw.level = level;
@@ -380,8 +385,9 @@
     job_t jobs[$];
     job_t job;
     int handle;
+    int unsigned streamed_jobs = 0;
 
-    watchdog.set_budget(12_000_000, "random");
+    watchdog.set_budget($test$plusargs("STREAMED") ? 40_000_000 : 12_000_000, "random");
 
     // Faulted jobs run again once their fault is gone, so those seeds draw smaller jobs
     if ($test$plusargs("FAULTS")) rotation_limb_budget = FaultRotationLimbBudget;
@@ -398,7 +404,12 @@
       jobs.push_back(job);
       note("test_random", $sformatf("job %0d: the model expects %s", i,
                                     code_name(snk_model_expect_status(handle))));
+      streamed_jobs += snk_model_streamed_calls(handle) > 0;
     end
+
+    // A streamed seed that draws no streamed call does not reach its case
+    if ($test$plusargs("STREAMED") && streamed_jobs == 0)
+      fail("test_random", "no drawn job takes the streamed placement");
     if ($test$plusargs("FAULTS")) begin
       run_faults(draws, jobs);
       foreach (jobs[i]) snk_model_free(jobs[i].handle);
@@ -412,6 +423,6 @@
     foreach (jobs[i]) post_job(jobs[i]);
     set_enable(1);
     doorbell();
-    finish_jobs(jobs, 5_000_000);
+    finish_jobs(jobs, $test$plusargs("STREAMED") ? 30_000_000 : 5_000_000);
     foreach (jobs[i]) snk_model_free(jobs[i].handle);
   endtask

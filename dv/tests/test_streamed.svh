@@ -1,0 +1,374 @@
+// Streamed placement: jobs that fit only streamed, each checked against the model's plan
+
+  function automatic bit streamed_rule();
+    return $test$plusargs("STREAMED");
+  endfunction
+
+  // A case aimed at the streamed placement must take it, or the test does not reach its case.
+  // By the rule of release 1.0 the model expects CAPACITY for it instead.
+  function automatic void expect_streamed(input int handle, input string what);
+    int calls = snk_model_streamed_calls(handle);
+    note("tb", $sformatf("%s: %0d calls streamed, the model expects status %0d", what, calls,
+                         snk_model_expect_status(handle)));
+    if (streamed_rule() && calls < 1)
+      fail("tb", $sformatf("%s: the model places no call streamed, so the case is not reached", what));
+  endfunction
+
+  // Bytes of a ciphertext as its header in memory gives them
+  function automatic longint unsigned ciphertext_bytes(input longint unsigned addr);
+    longint unsigned limb = (longint'(1) << snk_tb_mem_byte(addr)) * 9 / 2;
+    return 64 + 2 * (snk_tb_mem_byte(addr + 1) + 1) * limb;
+  endfunction
+
+  function automatic bit output_meets_input(input job_t job, input int unsigned out);
+    longint unsigned input_addr = snk_model_addr(job.handle, "ct_in");
+    longint unsigned start = output_addr(job, out);
+    longint unsigned finish = start + snk_model_output_size(job.handle);
+    return start < input_addr + ciphertext_bytes(input_addr) && finish > input_addr;
+  endfunction
+
+  // Outputs written over the input keep it, so only the others are poisoned
+  function automatic void poison_apart(input job_t job);
+    for (int out = 0; out < snk_model_outputs(job.handle); out++)
+      if (!output_meets_input(job, out))
+        mem_fill(output_addr(job, out), snk_model_output_size(job.handle), 8'hff);
+  endfunction
+
+  function automatic longint unsigned workspace_size(input job_t job);
+    snk_desc desc = new();
+    desc.load(job.desc);
+    return desc.get("DESC_WS_SIZE", 4);
+  endfunction
+
+  task automatic stream_memory();
+    mem.set_latency(random.range(20, 120), random.range(10, 60));
+    mem.set_stalls(random.range(0, 20), random.range(0, 20), random.range(0, 20), random.range(0, 20),
+                   random.range(0, 20));
+  endtask
+
+  // Jobs in one ring, in order, each bit-exact with the model
+  task automatic run_streamed(input job_t jobs[$], input longint unsigned limit);
+    ring_setup(8);
+    host.write_reg("IRQ_ENABLE", host.field_value("IRQ.DONE", 1) | host.field_value("IRQ.ERROR", 1));
+    foreach (jobs[i]) poison_apart(jobs[i]);
+    foreach (jobs[i]) post_job(jobs[i]);
+    set_enable(1);
+    doorbell();
+    finish_jobs(jobs, limit);
+    foreach (jobs[i]) snk_model_free(jobs[i].handle);
+  endtask
+
+  // Keyed rotations of a rotation sum by drawn amounts, one of them a conjugation
+  function automatic void draw_rotations(input int handle, input int unsigned count);
+    int unsigned slots = (1 << 12) / 2;
+    for (int r = 0; r < int'(count); r++) case_set(handle, $sformatf("rot%0d", r), random.range(1, slots - 1));
+    case_set(handle, $sformatf("conj%0d", random.range(0, count - 1)), 1);
+  endfunction
+
+  // A keyed rotation sum that only streams: R = O = 9 on two digits has a key ring of 13
+  // entries, so the resident and spilled placements are not tried, and it runs in 3 groups
+  task automatic ring13_case(input int unsigned seed, input int unsigned tag, output int handle);
+    handle = new_case(seed);
+    setup_rotsum(handle, 4, 3, 2, 9, 9);
+    draw_rotations(handle, 9);
+    case_set(handle, "tag", tag);
+  endtask
+
+  // Few limbs at N = 2^16: n = 3, k = 3, dnum 1 and one keyed rotation take 39 slots resident
+  // and 34 spilled of 32. Streamed they take 18 (23 with the extras) and 9 workspace limbs.
+  task automatic test_stream_2p16();
+    job_t jobs[$];
+    job_t job;
+    int handle;
+
+    require_log_n(16);
+    watchdog.set_budget(30_000_000, "stream_2p16");
+    stream_memory();
+    handle = new_case(seed_value * 23 + 1);
+    case_set(handle, "op", 2);
+    case_set(handle, "log_n", 16);
+    case_set(handle, "top", 2);
+    case_set(handle, "special", 3);
+    case_set(handle, "dnum", 1);
+    case_set(handle, "rotations", 1);
+    case_set(handle, "outputs", 1);
+    case_set(handle, "rot0", random.range(1, (1 << 15) - 1));
+    case_set(handle, "ws_size", -2);
+    case_set(handle, "tag", 32'h5216_0001);
+    if (!load_case(handle, CaseBase, job)) return;
+    expect_streamed(handle, "few limbs at 2^16");
+    if (streamed_rule() && workspace_size(job) != 9 * 294_912)
+      fail("tb", $sformatf("the model gives %0d bytes of workspace, the worked case 2,654,208",
+                           workspace_size(job)));
+    jobs.push_back(job);
+    run_streamed(jobs, 25_000_000);
+  endtask
+
+  // Calls without keys on every limb: rotations by 0 with a rescale, and weights after ModDown
+  // with no workspace at all
+  task automatic test_stream_unkeyed();
+    job_t jobs[$];
+    job_t job;
+    int handle;
+    int unsigned top = MAX_LIMBS - 1;
+    int unsigned special = (MAX_LIMBS + 2) / 3 + 1;
+
+    watchdog.set_budget(40_000_000, "stream_unkeyed");
+    stream_memory();
+
+    // R = 2 by 0 and O = 1 with RESCALE: 64 limbs for the outputs that wait for the rescale
+    handle = new_case(seed_value * 29 + 1);
+    setup_rotsum(handle, top, special, 3, 2, 1);
+    case_set(handle, "rot0", 0);
+    case_set(handle, "rot1", 0);
+    case_set(handle, "rescale", 1);
+    case_set(handle, "ws_size", -2);
+    case_set(handle, "tag", 32'h5a0c_0001);
+    if (!load_case(handle, CaseBase, job)) return;
+    expect_streamed(handle, "rotations by 0 with RESCALE");
+    jobs.push_back(job);
+
+    // R = 1 by 0 and O = 3: weights after ModDown in one group, exactly 0 bytes of workspace
+    handle = new_case(seed_value * 29 + 2);
+    setup_rotsum(handle, top, special, 3, 1, 3);
+    case_set(handle, "rot0", 0);
+    case_set(handle, "ws_size", -2);
+    case_set(handle, "tag", 32'h5a0c_0002);
+    if (!load_case(handle, CaseBase + CaseSpacing, job)) return;
+    expect_streamed(handle, "rotation by 0 into three outputs");
+    if (workspace_size(job) != 0)
+      fail("tb", $sformatf("the model gives %0d bytes of workspace, expected none", workspace_size(job)));
+    jobs.push_back(job);
+    run_streamed(jobs, 30_000_000);
+  endtask
+
+  // A 3x3 layer with G = 16 groups of one channel against 9 kernel rotations, so its kernel
+  // call weights after ModDown. Streamed it runs in two groups of rotations, which add their
+  // shares into the outputs pool of the workspace.
+  task automatic test_stream_layer();
+    job_t jobs[$];
+    job_t job;
+    int handle;
+
+    watchdog.set_budget(40_000_000, "stream_layer");
+    stream_memory();
+    handle = new_case(seed_value * 37 + 1);
+    setup_conv(handle, 12, 2, 2, 2, 16, 32, 4, 16, 1, 3, 2, 0);
+    case_set(handle, "ws_size", -2);
+    case_set(handle, "tag", 32'h5c09_0001);
+    if (!load_case(handle, CaseBase, job)) return;
+    expect_streamed(handle, "layer of 16 groups");
+    jobs.push_back(job);
+    run_streamed(jobs, 30_000_000);
+  endtask
+
+  // Rotation sums whose outputs meet their input (n = 5, k = 3, dnum 2)
+  task automatic test_stream_in_place();
+    job_t jobs[$];
+    job_t job;
+    int handle;
+    int unsigned limb = (1 << 12) * 9 / 2;
+
+    watchdog.set_budget(40_000_000, "stream_in_place");
+    stream_memory();
+
+    // R = O = 5 in two groups of outputs with output 0 on the input: each group writes its own
+    // outputs, so the call copies its input first
+    handle = new_case(seed_value * 41 + 1);
+    setup_rotsum(handle, 4, 3, 2, 5, 5);
+    draw_rotations(handle, 5);
+    case_set(handle, "out_shift", 0);
+    case_set(handle, "tag", 32'h5e1f_0001);
+    if (!load_case(handle, CaseBase, job)) return;
+    expect_streamed(handle, "five outputs from the input in two groups");
+    jobs.push_back(job);
+
+    // R = 8, O = 9 from the input in two groups of rotations: only the last group writes the
+    // outputs, limb by limb after reading the input, so there is no copy
+    handle = new_case(seed_value * 41 + 2);
+    setup_rotsum(handle, 4, 3, 2, 8, 9);
+    draw_rotations(handle, 8);
+    case_set(handle, "out_shift", 0);
+    case_set(handle, "tag", 32'h5e1f_0002);
+    if (!load_case(handle, CaseBase + CaseSpacing, job)) return;
+    expect_streamed(handle, "nine outputs from the input after ModDown");
+    jobs.push_back(job);
+
+    // R = 6, O = 9 in one group with output 0 one limb past the input, which it meets at
+    // another address, so the call copies its input
+    handle = new_case(seed_value * 41 + 3);
+    setup_rotsum(handle, 4, 3, 2, 6, 9);
+    draw_rotations(handle, 6);
+    case_set(handle, "out_shift", limb);
+    case_set(handle, "tag", 32'h5e1f_0003);
+    if (!load_case(handle, CaseBase + 2 * CaseSpacing, job)) return;
+    expect_streamed(handle, "nine outputs one limb past the input");
+    jobs.push_back(job);
+    run_streamed(jobs, 30_000_000);
+  endtask
+
+  // Waits for the first write burst of a job into its workspace, which a streamed call makes
+  // while it streams, or for the job's record
+  task automatic wait_workspace_write(input job_t job, input longint unsigned limit, output bit seen);
+    longint unsigned low = snk_model_addr(job.handle, "ws");
+    longint unsigned high = low + workspace_size(job);
+    longint unsigned record = RecordBase + 64 * job.ring_index + constant("REC_VALID");
+    seen = 0;
+    for (longint unsigned waited = 0; waited < limit && !seen; waited++) begin
+      @(posedge clk_free);
+      if (m_axi_awvalid && m_axi_awready && m_axi_awaddr >= low && m_axi_awaddr < high) seen = 1;
+      if (snk_tb_mem_byte(record) != 0) break;
+    end
+  endtask
+
+  // Abort after the running job's first workspace store, with two jobs queued
+  task automatic test_stream_abort();
+    record_t record;
+    job_t jobs[$];
+    job_t job;
+    int handle;
+    bit seen;
+    int unsigned outstanding;
+
+    watchdog.set_budget(40_000_000, "stream_abort");
+    mem.set_latency(120, 60);
+    mem.set_stalls(10, 10, 10, 10, 10);
+    for (int i = 0; i < 3; i++) begin
+      ring13_case(seed_value * 43 + i, 32'h5ab0_0000 + i, handle);
+      if (!load_case(handle, CaseBase + i * CaseSpacing, job)) return;
+      expect_streamed(job.handle, $sformatf("job %0d", i));
+      jobs.push_back(job);
+    end
+
+    // By the rule of release 1.0 the first job ends with CAPACITY before any traffic
+    if (snk_model_expect_status(jobs[0].handle) != constant("ERR_NONE")) begin
+      run_streamed(jobs, 2_000_000);
+      return;
+    end
+
+    ring_setup(8);
+    host.write_reg("IRQ_ENABLE", host.field_value("IRQ.DONE", 1) | host.field_value("IRQ.ERROR", 1));
+    foreach (jobs[i]) poison_apart(jobs[i]);
+    foreach (jobs[i]) post_job(jobs[i]);
+    set_enable(1);
+    doorbell();
+    wait_workspace_write(jobs[0], 20_000_000, seen);
+    if (!seen) fail("test_stream_abort", "the running job wrote nothing to its workspace");
+    cycles(random.range(0, 3000));
+    outstanding = mem.reads_outstanding;
+    host.write_reg("CTRL", constant_field("CTRL.ENABLE") | constant_field("CTRL.ABORT"));
+    note("test_stream_abort", $sformatf("abort written with %0d reads outstanding", outstanding));
+
+    // The job streams three groups, so it cannot have finished a few thousand cycles after its
+    // first store
+    expect_record(jobs[0].tag, constant("ERR_ABORT"), 2_000_000, record);
+    expect_quiet("test_stream_abort");
+    for (int i = 1; i < 3; i++) expect_record(jobs[i].tag, constant("ERR_CANCELLED"), 2000, record);
+    wait_status("STATUS.HALTED", 1, 2000);
+    expect_halted(constant("ERR_ABORT"));
+    if (!mem.idle()) fail("test_stream_abort", "memory transactions outstanding after the abort was posted");
+    wait_irq(100);
+    service_irq(host.field_value("IRQ.ERROR", 1) | host.field_value("IRQ.DONE", 1));
+    clear_error();
+
+    // A cancelled job then streams cleanly
+    stream_memory();
+    post_job(jobs[1]);
+    doorbell();
+    finish_job(jobs[1], 20_000_000, record);
+    wait_irq(200);
+    service_irq(host.field_value("IRQ.DONE", 1));
+    foreach (jobs[i]) snk_model_free(jobs[i].handle);
+  endtask
+
+  // A read error on the first load from the workspace, which comes back only after a store,
+  // with two jobs queued
+  task automatic test_stream_rd_error();
+    record_t record;
+    job_t jobs[$];
+    job_t job;
+    int handle;
+
+    watchdog.set_budget(40_000_000, "stream_rd_error");
+    stream_memory();
+    for (int i = 0; i < 3; i++) begin
+      ring13_case(seed_value * 47 + i, 32'h5ae0_0000 + i, handle);
+      if (!load_case(handle, CaseBase + i * CaseSpacing, job)) return;
+      expect_streamed(job.handle, $sformatf("job %0d", i));
+      jobs.push_back(job);
+    end
+    if (snk_model_expect_status(jobs[0].handle) != constant("ERR_NONE")) begin
+      run_streamed(jobs, 2_000_000);
+      return;
+    end
+
+    mem.add_error_range(snk_model_addr(jobs[0].handle, "ws"), workspace_size(jobs[0]), random.chance(50),
+                        1, 0);
+    ring_setup(8);
+    host.write_reg("IRQ_ENABLE", host.field_value("IRQ.DONE", 1) | host.field_value("IRQ.ERROR", 1));
+    foreach (jobs[i]) poison_apart(jobs[i]);
+    foreach (jobs[i]) post_job(jobs[i]);
+    set_enable(1);
+    doorbell();
+    expect_record(jobs[0].tag, constant("ERR_AXI_RD"), 20_000_000, record);
+    expect_quiet("test_stream_rd_error");
+    for (int i = 1; i < 3; i++) expect_record(jobs[i].tag, constant("ERR_CANCELLED"), 2000, record);
+    wait_status("STATUS.HALTED", 1, 2000);
+    expect_halted(constant("ERR_AXI_RD"));
+    if (!mem.idle()) fail("test_stream_rd_error", "memory transactions outstanding after the error was posted");
+    wait_irq(100);
+    service_irq(host.field_value("IRQ.ERROR", 1) | host.field_value("IRQ.DONE", 1));
+    mem.clear_error_ranges();
+    clear_error();
+
+    post_job(jobs[1]);
+    doorbell();
+    finish_job(jobs[1], 20_000_000, record);
+    wait_irq(200);
+    service_irq(host.field_value("IRQ.DONE", 1));
+    foreach (jobs[i]) snk_model_free(jobs[i].handle);
+  endtask
+
+  // Every workspace pool of a streamed call at once, with exactly its workspace and one beat
+  // less. R = 8, O = 9, n = 5, k = 3, dnum 2, output 0 one limb past the input: two groups of
+  // J = 4 after ModDown need 5 + 2*4*3 + 2*9*5 + (2*3 + 1*5) + 2*5 = 140 limbs.
+  task automatic test_stream_ws_size();
+    job_t jobs[$];
+    job_t job;
+    int handle;
+    longint unsigned need = 140 * (1 << 12) * 9 / 2;
+    longint unsigned sizes[2] = '{need, need - 64};
+    int unsigned codes[2];
+    bit streams = streamed_rule();
+
+    codes[0] = streams ? constant("ERR_NONE") : constant("ERR_CAPACITY");
+    codes[1] = constant("ERR_CAPACITY");
+    watchdog.set_budget(30_000_000, "stream_ws_size");
+    stream_memory();
+    ring_setup(8);
+    host.write_reg("IRQ_ENABLE", host.field_value("IRQ.DONE", 1) | host.field_value("IRQ.ERROR", 1));
+    set_enable(1);
+    foreach (sizes[i]) begin
+      handle = new_case(seed_value * 53 + i);
+      setup_rotsum(handle, 4, 3, 2, 8, 9);
+      draw_rotations(handle, 8);
+      case_set(handle, "out_shift", (1 << 12) * 9 / 2);
+      case_set(handle, "ws_size", sizes[i]);
+      case_set(handle, "tag", 32'h5b5e_0001 + i);
+      if (!load_case(handle, CaseBase + i * CaseSpacing, job)) return;
+      expect_streamed(handle, $sformatf("workspace of %0d bytes", sizes[i]));
+
+      // The model and the formula must agree before the engine is judged
+      if (snk_model_expect_status(handle) != codes[i])
+        fail("tb", $sformatf("workspace %0d: model expects status %0d, the formula gives %0d",
+                             sizes[i], snk_model_expect_status(handle), codes[i]));
+
+      jobs.delete();
+      jobs.push_back(job);
+      poison_apart(job);
+      post_job(job);
+      doorbell();
+      finish_jobs(jobs, 20_000_000);
+      snk_model_free(handle);
+    end
+  endtask
