@@ -913,7 +913,6 @@ int snk_model_predict(int h) {
   if (!c || c->built) return -1;
   snk_case_t t = *c;
   int status = SNK_OK;
-  t.show_plan = 0;
   if (t.level < 0) t.level = t.top;
   if (snk_ctx_init(&t.ctx, t.log_n, t.top, t.special, t.dnum)) return SNK_ERR_DESC;
   if (!context_fits_build(&t)) status = SNK_ERR_DESC;

@@ -75,7 +75,8 @@ void snk_model_free(int h);
  *   max_log_n max_limbs (defaults 64 64 512 16 32, the full build)
  *   streamed      1 predicts CAPACITY by the order of the tries with the streamed placement,
  *                 0 (default) by that of release 1.0, which the engine follows today
- *   show_plan     1 prints the placement, groups and workspace of every call when built
+ *   show_plan     1 prints the placement, groups and workspace of every call when the case
+ *                 is built or predicted
  *   out_shift     ROTSUM: bytes from ct_in to ct_out, a multiple of 64, so the outputs meet
  *                 the input; -1 (default) places them apart
  *   out_stride    ROTSUM: bytes between outputs, a multiple of 64 (0, default: an output's size)

@@ -198,6 +198,7 @@
     int handle = new_case(1);
     int code;
     setup_draw(handle, draw);
+    case_set(handle, "show_plan", 0);
     code = snk_model_predict(handle);
     snk_model_free(handle);
     return code;
