@@ -857,6 +857,20 @@ static void check_streamed(void) {
             p.j_max == 8 && p.groups == 2 && p.group_size == 5,
         "streamed: F = 13 skips resident and spilled and runs in two groups");
 
+  /* Streamed or not, a layer with m or G above 64 ends with CAPACITY before its first call */
+  {
+    long long values_[] = {1, 12, 3, 2, 2, 2, 2, 1, 128, 1, 1, 1, 0, 1};
+    PREDICT("streamed: m = 128 still ends with CAPACITY", SNK_ERR_CAPACITY, "op", "log_n", "top",
+            "special", "dnum", "height", "width", "channels_in", "channels_out", "gap", "kernel",
+            "stride", "depthwise", "streamed");
+  }
+  {
+    long long values_[] = {1, 12, 3, 2, 2, 8, 8, 32, 128, 1, 1, 2, 0, 1};
+    PREDICT("streamed: G = 128 still ends with CAPACITY", SNK_ERR_CAPACITY, "op", "log_n", "top",
+            "special", "dnum", "height", "width", "channels_in", "channels_out", "gap", "kernel",
+            "stride", "depthwise", "streamed");
+  }
+
   /* Largest placement at J = 1 of every call within the ranges */
   {
     static const int expect[6] = {49, 41, 27, 25, 24, 49};
