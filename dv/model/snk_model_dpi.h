@@ -23,6 +23,7 @@ extern "C" {
  *   import "DPI-C" function longint  snk_model_addr(input int h, input string name);
  *   import "DPI-C" function void     snk_model_image_beat(input int h, input longint offset, output bit [511:0] beat);
  *   import "DPI-C" function int      snk_model_expect_status(input int h);
+ *   import "DPI-C" function int      snk_model_streamed_calls(input int h);
  *   import "DPI-C" function int      snk_model_keydir_entries(input int h);
  *   import "DPI-C" function int      snk_model_expect_keydir(input int h, input int entry);
  *   import "DPI-C" function int      snk_model_expect_level(input int h);
@@ -72,6 +73,13 @@ void snk_model_free(int h);
  *                 special, dnum and level follow it.
  *   Build of the engine, for the DESC and CAPACITY predictions: lanes banks bank_rows
  *   max_log_n max_limbs (defaults 64 64 512 16 32, the full build)
+ *   streamed      1 predicts CAPACITY by the order of the tries with the streamed placement,
+ *                 0 (default) by that of release 1.0, which the engine follows today
+ *   show_plan     1 prints the placement, groups and workspace of every call when the case
+ *                 is built or predicted
+ *   out_shift     ROTSUM: bytes from ct_in to ct_out, a multiple of 64, so the outputs meet
+ *                 the input; -1 (default) places them apart
+ *   out_stride    ROTSUM: bytes between outputs, a multiple of 64 (0, default: an output's size)
  */
 int snk_model_set(int h, const char *name, long long value);
 
@@ -108,6 +116,12 @@ void snk_model_image_beat(int h, long long offset, uint32_t *beat);
  * A case chained to one that fails is never started, and its code here is not used.
  */
 int snk_model_expect_status(int h);
+
+/*
+ * Calls of the built case that take the streamed placement by the case's rule, over every call
+ * of the job (always 0 by the rule of release 1.0).
+ */
+int snk_model_streamed_calls(int h);
 
 /* Entries of the case's key directory. */
 int snk_model_keydir_entries(int h);
