@@ -812,12 +812,9 @@ bytes, of workspace. With a smaller ws_size it ends with CAPACITY.
 Streamed placement
 ~~~~~~~~~~~~~~~~~~
 
-This subsection is the design of the streamed placement, which is not built
-yet. The rule in force is the order of the tries above, so the present
-engine ends a call with CAPACITY where the spilled placement does not fit,
-and where the resident one does not fit for a call that is not keyed. When
-the streamed placement is built, the rule of this subsection replaces that
-order.
+The order of the tries in this subsection replaces the one above. A call
+that fits resident or spilled keeps that placement, and a call that the
+order above ended with CAPACITY now runs streamed.
 
 The streamed placement keeps in the scratchpad only what the current limb of
 the extended basis needs and loads the rest from device memory when its limb

@@ -298,11 +298,15 @@ change the decision.
 Streamed placement
 ------------------
 
-This section is the design of the streamed placement, a third way to place a
-call, and none of it is built yet. The present engine still ends a call with
-CAPACITY where the spilled placement does not fit. The interface document
-(section "Capacity") gives the rule in force and the one that replaces it
-once the streamed placement is built.
+The streamed placement is a third way to place a call. The plan walks it
+after the other two, and a streamed call runs in a sub-expander of its own
+(``snk_ks_stream`` with its micro-op builder ``snk_ks_stream_uop``), so the
+resident and spilled calls keep their micro-ops. Two parts of the design
+below are not built yet. The limb loop makes the digits of a position after
+the rotations of the position before, in one buffer, even where the plan has
+room for the second buffer. The channel sums of a layer keep one region for
+their extent, so a streamed sum's loads wait for its own stores of the limb
+before.
 
 The resident and spilled placements keep c0, c1 and a key ring of whole limbs
 in the scratchpad. At N = 2^16 the full build has 32 slots, so a call fits
@@ -609,8 +613,8 @@ adds their share to each output (next section). Sums modulo a prime do not
 depend on how the terms are split, so groups change no bit of the result.
 
 A group with a keyed rotation needs the digits of all positions. The
-first such group makes them and, when H > 1, stores each digit to a
-workspace pool once its transform is done. Later groups load the parked
+first such group makes them and, when a later group has a keyed rotation
+too, stores each digit to a workspace pool once its transform is done. Later groups load the parked
 digits instead of converting again. A recomputed digit limb costs a
 transform and, with one target per pass, a load of each source of its
 digit, while a parked one costs one load, so we always park. Each group
@@ -789,8 +793,8 @@ special limbs first, and does this for position p:
 1. Digits. For each digit d that does not own p, the first keyed group loads
    the coefficient limbs of d one after another into the source ring and runs
    an accumulating conversion on each into the ModUp partial sum. The NTT unit
-   transforms the partial sum into digit d of p's buffer and, with H > 1, the
-   mover stores the digit to the parked pool. A later group loads the parked
+   transforms the partial sum into digit d of p's buffer and, when a later
+   group has a keyed rotation, the mover stores the digit to the parked pool. A later group loads the parked
    digit instead. With a second digit buffer the expander emits this step
    before the rotations of position p − 1, as release 1.0 does, so the
    digits are made while p − 1 streams. With one buffer it emits the step

@@ -41,6 +41,8 @@ module snk_rescale
   logic      [          2:0] step;
   logic                      tmp_select;
   logic                      ntt_out_select;
+  logic                      tmp_index;
+  logic                      ntt_out_index;
   logic                      store_select;
   logic      [ AxiAddrW-1:0] poly_addr;
   logic      [ AxiAddrW-1:0] store_addr;
@@ -74,10 +76,13 @@ module snk_rescale
   assign out_first = (WsLimbW'(output_index) * 2 + WsLimbW'(poly)) * WsLimbW'(cfg.num_q);
   assign rescaled_poly_bytes = cfg.out_poly_bytes - cfg.limb_bytes;
   assign prime = (state == RsCopy || state == RsInverse) ? PrimeIdxW'(level) : PrimeIdxW'(limb);
+  // A streamed call has one temporary and one transform output
+  assign tmp_index = tmp_select && !cfg.stream;
+  assign ntt_out_index = ntt_out_select && !cfg.stream;
   assign tmp_operand = operand(
-      RegTmp + RegionW'(tmp_select),
+      RegTmp + RegionW'(tmp_index),
       slot_row(
-          base_row[PoolTmp], cfg.log_slot_rows, SlotW'(tmp_select)
+          base_row[PoolTmp], cfg.log_slot_rows, SlotW'(tmp_index)
       ),
       1'b0
   );
@@ -176,9 +181,9 @@ module snk_rescale
           emit.uop.src[0] = tmp_operand;
           emit.uop.src[0].last_read = 1'b1;
           emit.uop.dst[0] = operand(
-            RegNttOut + RegionW'(ntt_out_select),
+            RegNttOut + RegionW'(ntt_out_index),
             slot_row(
-              base_row[PoolNttOut], cfg.log_slot_rows, SlotW'(ntt_out_select)
+              base_row[PoolNttOut], cfg.log_slot_rows, SlotW'(ntt_out_index)
             ),
             1'b0
           );
@@ -197,9 +202,9 @@ module snk_rescale
           emit.uop.op = LOP_SUBMULC;
           emit.uop.src[0] = out_operand;
           emit.uop.src[1] = operand(
-            RegNttOut + RegionW'(ntt_out_select),
+            RegNttOut + RegionW'(ntt_out_index),
             slot_row(
-              base_row[PoolNttOut], cfg.log_slot_rows, SlotW'(ntt_out_select)
+              base_row[PoolNttOut], cfg.log_slot_rows, SlotW'(ntt_out_index)
             ),
             1'b1
           );

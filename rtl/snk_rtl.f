@@ -31,6 +31,8 @@ rtl/snk_dma_store.sv
 rtl/snk_dma_unpack.sv
 rtl/snk_dma_wr.sv
 rtl/snk_ks.sv
+rtl/snk_ks_stream_uop.sv
+rtl/snk_ks_stream.sv
 rtl/snk_ks_rot.sv
 rtl/snk_ks_uop.sv
 rtl/snk_lanes.sv

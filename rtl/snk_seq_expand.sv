@@ -237,10 +237,8 @@ module snk_seq_expand
     end
   end
 
-  // The streamed limb loop is not built yet, so a call that fits only
-  // streamed still ends with CAPACITY
   assign plan_ok = plan_fits && !(plan_spill && spill_bytes > ws_room) &&
-      !(plan_stream && stream_bytes > ws_room) && !plan_stream;
+      !(plan_stream && stream_bytes > ws_room);
 
   always_comb begin
     run_cfg = cfg;
@@ -327,6 +325,18 @@ module snk_seq_expand
   emit_t ks_emit;
   logic ks_dir_read;
   logic [DirIdxW-1:0] ks_dir_idx;
+  logic loop_start;
+  logic loop_done;
+  logic loop_valid;
+  emit_t loop_emit;
+  logic loop_dir_read;
+  logic [DirIdxW-1:0] loop_dir_idx;
+  logic stream_start;
+  logic stream_done;
+  logic stream_valid;
+  emit_t stream_emit;
+  logic stream_dir_read;
+  logic [DirIdxW-1:0] stream_dir_idx;
   logic rs_start;
   logic rs_done;
   logic rs_valid;
@@ -339,6 +349,15 @@ module snk_seq_expand
 
   assign clear = (state == ExStop);
   assign ks_start = (state == ExPlan) && plan_done && plan_ok && !stop_pending;
+  assign loop_start = ks_start && !plan_stream;
+  assign stream_start = ks_start && plan_stream;
+
+  // The streamed placement has a limb loop of its own
+  assign ks_done = run_cfg.stream ? stream_done : loop_done;
+  assign ks_valid = run_cfg.stream ? stream_valid : loop_valid;
+  assign ks_emit = run_cfg.stream ? stream_emit : loop_emit;
+  assign ks_dir_read = run_cfg.stream ? stream_dir_read : loop_dir_read;
+  assign ks_dir_idx = run_cfg.stream ? stream_dir_idx : loop_dir_idx;
   assign rs_start = (state == ExKs) && ks_done && cfg.rescale && !stop_pending;
   assign add_start = (state == ExCall) && call_kind == CallAdd && !stop_pending;
 
@@ -348,14 +367,30 @@ module snk_seq_expand
       .clear     (clear),
       .cfg       (run_cfg),
       .base_row  (base_row),
-      .start     (ks_start),
-      .done      (ks_done),
-      .dir_read  (ks_dir_read),
-      .dir_index (ks_dir_idx),
+      .start     (loop_start),
+      .done      (loop_done),
+      .dir_read  (loop_dir_read),
+      .dir_index (loop_dir_idx),
       .dir_entry (dir_rdata),
-      .emit_valid(ks_valid),
-      .emit_ready(emit_ready && state == ExKs),
-      .emit      (ks_emit)
+      .emit_valid(loop_valid),
+      .emit_ready(emit_ready && state == ExKs && !run_cfg.stream),
+      .emit      (loop_emit)
+  );
+
+  snk_ks_stream u_ks_stream (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .cfg       (run_cfg),
+      .base_row  (base_row),
+      .start     (stream_start),
+      .done      (stream_done),
+      .dir_read  (stream_dir_read),
+      .dir_index (stream_dir_idx),
+      .dir_entry (dir_rdata),
+      .emit_valid(stream_valid),
+      .emit_ready(emit_ready && state == ExKs && run_cfg.stream),
+      .emit      (stream_emit)
   );
 
   snk_rescale u_rescale (

@@ -95,6 +95,95 @@ package snk_seq_expand_pkg;
   } ks_state_e;
 
 
+  // Steps of the streamed key-switch loop
+  typedef enum logic [4:0] {
+    StIdle,
+    StGroupFind,
+    StTable,
+    StPrep,
+    StCopy,
+    StGroup,
+    StDigit,
+    StInputs,
+    StPass,
+    StRotFetch,
+    StRotSetup,
+    StRotKey,
+    StRotWeight,
+    StRotChain,
+    StRotC0,
+    StRotAcc,
+    StRotZero,
+    StSpecialEnd,
+    StFinish,
+    StWeight,
+    StNext
+  } stream_state_e;
+
+  // Loop counters of the streamed key switch, as its micro-op builder reads them
+  typedef struct packed {
+    stream_state_e state;
+    logic [CountW-1:0] index;
+    logic [CountW-1:0] digit;
+    logic [CountW-1:0] acc;
+    logic [CountW-1:0] target;
+    logic poly;
+    logic [2:0] step;
+    logic source_select;
+    logic store_select;
+    logic [CountW-1:0] group;
+    logic [CountW-1:0] group_first;
+    logic [CountW-1:0] first_keyed_group;
+    logic [CountW-1:0] last_keyed_group;
+    logic [CountW-1:0] position;
+    logic [CountW-1:0] run_first;
+    logic [CountW-1:0] own_digit;
+    logic [CountW-1:0] rotation;
+    logic [LogNW+3:0] block;
+    logic set;
+    logic [GaloisW-1:0] galois;
+    logic [AxiAddrW-1:0] key_addr;
+    logic [AxiAddrW-1:0] weight_addr;
+    logic [AxiAddrW-1:0] load_addr;
+    logic [AxiAddrW-1:0] input_limb_offset;
+  } stream_loop_t;
+
+  // Loop predicates that the builder gives back to the streamed key switch
+  typedef struct packed {
+    logic special;
+    logic [CountW-1:0] limb;
+    logic last_position;
+    logic last_group;
+    logic weight_loop;
+    logic direct;
+    logic [CountW-1:0] group_count;
+    logic group_keyed;
+    logic acc_plain;
+    logic make_digits;
+    logic park_digits;
+    logic [CountW-1:0] run_count;
+    logic digit_owned;
+    logic [CountW-1:0] digit_size;
+    logic last_block;
+    logic last_rotation;
+    logic keyed;
+    logic last_acc;
+    logic entering_q;
+    logic next_needs_digits;
+    logic [LogNW+3:0] num_blocks;
+  } stream_flags_t;
+
+  // Address times a loop count, by shift and add
+  function automatic logic [AxiAddrW-1:0] addr_times(input logic [AxiAddrW-1:0] value,
+                                                     input logic [CountW-1:0] count);
+    logic [AxiAddrW-1:0] sum;
+    sum = '0;
+    for (int i = 0; i < CountW; i++) begin
+      if (count[i]) sum = sum + (value << i);
+    end
+    return sum;
+  endfunction
+
   // Scalar constant that the emit stage puts into imm
   typedef enum logic [2:0] {
     ConstNone   = 3'd0,

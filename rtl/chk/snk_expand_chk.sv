@@ -30,17 +30,20 @@ module snk_expand_chk
     input logic                expect_valid
 );
 
+  // Regions of the layer's extents and of the spilled and streamed pools
+  function automatic logic ws_region(input logic [RegionW-1:0] region);
+    return (region >= RegWsKernel && region <= RegWsLayer + 1'b1) || region == RegWsCoef ||
+        region == RegWsAccP || region == RegWsOut || region == RegWsDigit ||
+        region == RegWsCopy || region == RegWsSumNext;
+  endfunction
+
   logic in_workspace;
   logic ws_region_store;
   logic ws_region_load;
 
   assign in_workspace = uop.mem_addr >= ws_addr && uop.mem_addr < ws_addr + AxiAddrW'(ws_size);
-  assign ws_region_store = uop.dst[0].valid && ((uop.dst[0].region >= RegWsKernel &&
-      uop.dst[0].region <= RegWsLayer + 1'b1) || uop.dst[0].region == RegWsCoef ||
-      uop.dst[0].region == RegWsAccP || uop.dst[0].region == RegWsOut);
-  assign ws_region_load = uop.src[0].valid && ((uop.src[0].region >= RegWsKernel &&
-      uop.src[0].region <= RegWsLayer + 1'b1) || uop.src[0].region == RegWsCoef ||
-      uop.src[0].region == RegWsAccP || uop.src[0].region == RegWsOut);
+  assign ws_region_store = uop.dst[0].valid && ws_region(uop.dst[0].region);
+  assign ws_region_load = uop.src[0].valid && ws_region(uop.src[0].region);
 
   default clocking cb @(posedge clk);
   endclocking

@@ -10,6 +10,8 @@ rtl/snk_seq_overlap.sv
 rtl/snk_ks_rot.sv
 rtl/snk_ks_uop.sv
 rtl/snk_ks.sv
+rtl/snk_ks_stream_uop.sv
+rtl/snk_ks_stream.sv
 rtl/snk_rescale.sv
 rtl/snk_seq_layer.sv
 rtl/snk_seq_layer_add.sv

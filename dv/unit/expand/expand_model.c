@@ -289,11 +289,15 @@ int exp_uop(int unit, int op, int prime, int log_n, int first_row, int num_rows,
   cur_prime = prime;
   if (flushed) uops_after_flush++;
   track_liveness(src, dst);
-  // Block operands are not interpreted yet, so a micro-op that names one fails
+  // A block operand is a ring entry: the destination of a load, or src[1] of a lane micro-op
   for (int k = 0; k < 6; k++) {
     const operand_t *o = k < 4 ? &src[k] : &dst[k - 4];
-    if (o->valid && o->block) FAIL("micro-op %d names a block operand, which the interpreter does not take", uops_seen);
+    int allowed = (unit == UNIT_DMA_RD && k == 4) || (unit == UNIT_LANES && k == 1);
+    if (o->valid && o->block && !allowed)
+      FAIL("micro-op %d (unit %d) names a block operand at operand %d", uops_seen, unit, k);
   }
+  if (unit == UNIT_DMA_RD && dst[0].valid && dst[0].block && first_row != 0)
+    FAIL("micro-op %d loads a block with first row %d", uops_seen, first_row);
   if (!filled_valid[prime]) FAIL("micro-op %d (unit %d, op %d) names prime %d before the table holds it", uops_seen, unit, op, prime);
   u64 q = filled[prime].q;
   if (first_row + num_rows > rows || num_rows <= 0) FAIL("row range %d+%d outside the limb", first_row, num_rows);
@@ -349,7 +353,18 @@ int exp_uop(int unit, int op, int prime, int log_n, int first_row, int num_rows,
       if ((u64)imm >= q && op >= 5 && op <= 8) FAIL("immediate not below its prime");
       read_limb(src[0].row, log_n, limb_buf[0], q);
       automorphism(limb_buf[0], a, log_n, (u64)galois_el);
-      if (src[1].valid) read_limb(src[1].row, log_n, b, q);
+      if (src[1].valid && src[1].block) {
+        // One block at its own row, read for the micro-op's rows
+        for (int r = 0; r < num_rows; r++)
+          for (int l = 0; l < LANES; l++) {
+            u64 v = spad[src[1].row + r][l];
+            if (v >= q) FAIL("micro-op %d reads block word %llx at row %d, not below its prime", uops_seen,
+                             (unsigned long long)v, src[1].row + r);
+            b[(first_row + r) * LANES + l] = v;
+          }
+      } else if (src[1].valid) {
+        read_limb(src[1].row, log_n, b, q);
+      }
       if (src[2].valid) read_limb(src[2].row, log_n, c, q);
       if (((op == 1 || op == 2 || op == 3 || op == 4 || op == 7) && !src[1].valid) ||
           ((op == 4 || op == 6) && !src[2].valid))
@@ -381,8 +396,31 @@ int exp_uop(int unit, int op, int prime, int log_n, int first_row, int num_rows,
       int tw = 0;
             for (int r = 0; r < rows && tw < MAX_N; r++)
         for (int l = 0; l < LANES; l++) table[tw++] = spad[src[1].row + r][l];
-      if (count < 1 || imm + count + 1 > tw) {
+      if (count < 1 || (op == 0 && imm + count + 1 > tw)) {
         FAIL("conversion table index %lld out of range", imm);
+        break;
+      }
+      if (op == 1) {
+        // One source limb i into the partial sum of the target: e_i = v*[M/s_i] - c_i*[M]
+        int offset = (int)(imm & 0xffff), i = (int)((imm >> 16) & 0x1f);
+        if (i >= count || offset + count + 1 > tw) {
+          FAIL("accumulating conversion with source %d of %d at offset %d", i, count, offset);
+          break;
+        }
+        if (src[2].valid && src[2].row != dst[0].row) FAIL("partial sum read and written at different rows");
+        u64 s_i = table[i], m_t = table[offset], w = table[offset + 1 + i];
+        for (int x = first_row * LANES; x < (first_row + num_rows) * LANES; x++) {
+          u64 v = spad[src[0].row + x / LANES][x % LANES];
+          if (v >= s_i) FAIL("conversion source word not below its modulus");
+          u64 e = submod(mulmod(v % q, w, q), v > (s_i - 1) / 2 ? m_t : 0, q);
+          u64 p = 0;
+          if (src[2].valid) {
+            p = spad[src[2].row + x / LANES][x % LANES];
+            if (p >= q) FAIL("partial sum word not below its prime");
+          }
+          y[x] = addmod(p, e, q);
+        }
+        write_rows(dst[0].row, first_row, num_rows, y);
         break;
       }
       u64 m = table[imm];
@@ -438,6 +476,9 @@ typedef struct {
   int height, width, channels_in, channels_out, gap, kernel, stride, depthwise;
   // Workspace bytes that PATCH_WS_SIZE writes into the descriptor
   long long ws_size;
+  // Output 0 placed out_shift bytes past the input, when over_input is set
+  int over_input;
+  long long out_shift;
 } case_t;
 
 // Image faults the model does not make; each names the status it must end with
@@ -484,8 +525,9 @@ static const case_t cases[] = {
     {12, 1, 1, 1, 1, 10, 10, 0, 0, -1, {0, 1, 2, 3, 4, 5, 6, 7, 8, 9}, {0}, 0},
     // Twelve outputs of two rotations, weights after ModDown, rescale
     {12, 2, 2, 2, 2, 2, 12, 1, 0, -1, {1, 0}, {0, 0}, 0},
-    // Nine weights before ModDown with four digits do not fit one ring set
-    {12, 3, 1, 4, 3, 9, 9, 0, 0, -1, {1, 2, 3, 4, 5, 6, 7, 8, 9}, {0}, 1},
+    // Nine weights before ModDown with four digits do not fit one ring set, so the call runs
+    // streamed in groups of outputs
+    {12, 3, 1, 4, 3, 9, 9, 0, 0, -1, {1, 2, 3, 4, 5, 6, 7, 8, 9}, {0}, 0},
     // Faults in the descriptor, context, input header, key directory and weight header
     {12, 2, 2, 2, 2, 2, 1, 0, 0, -1, {1, 2}, {0, 0}, 0, PATCH_EVEN_KEYDIR},
     {12, 2, 2, 2, 2, 2, 1, 0, 0, -1, {1, 2}, {0, 0}, 0, PATCH_NO_ROTATIONS},
@@ -526,8 +568,9 @@ static const case_t cases[] = {
      15 * 73728 - 64},
     // The same with three digits takes 129 slots spilled, so the outputs spill too
     {14, 8, 1, 3, 8, 3, 3, 1, 0, -1, {1, 0, 7}, {0, 0, 1}, 0},
-    // Only rotations by 0: no key switch, so no spilling, and 137 slots end it with CAPACITY
-    {14, 8, 1, 2, 8, 3, 3, 1, 0, -1, {0, 0, 0}, {0, 0, 0}, 1},
+    // Only rotations by 0: no key switch, so no spilling, and 137 slots resident, so it runs
+    // streamed
+    {14, 8, 1, 2, 8, 3, 3, 1, 0, -1, {0, 0, 0}, {0, 0, 0}, 0},
     // Plaintext headers: a weight at another ring degree in a rotation sum and in a layer's
     // kernel call, and a wrong Q limb count in the first mask of the second group
     {12, 2, 2, 2, 2, 2, 1, 0, 0, -1, {1, 2}, {0, 0}, 0, PATCH_WEIGHT_LOG_N},
@@ -544,6 +587,69 @@ int exp_num_cases(void) { return (int)(sizeof cases / sizeof cases[0]); }
 static const case_t accuracy_case = {14, 11, 4, 4, 11, 0, 0, 0, 0, -1, {0}, {0}, 0, 0, 16, 16, 16, 32, 1, 3, 2, 0};
 
 int exp_accuracy_case(void) { return 1000; }
+
+// Streamed placements on the reduced build at N = 2^12 (64 slots), where neither the resident
+// nor the spilled placement fits; run under +stream with the reduced build's parameters
+static const case_t stream_cases[] = {
+    // Six outputs of six rotations, a rotation by 0 and conjugation: J_max 4, two groups of three
+    {12, 5, 2, 2, 5, 6, 6, 0, 0, -1, {1, 2, 3, 0, 5, 2047}, {0, 0, 0, 0, 0, 1}, 0},
+    // Only a rotation by 0 on sixteen limbs
+    {12, 15, 2, 2, 15, 1, 1, 0, 0, -1, {0}, {0}, 0},
+    // The six rotations with RESCALE: outputs wait in the workspace for the rescale
+    {12, 5, 2, 2, 5, 6, 6, 1, 0, -1, {1, 2, 3, 0, 5, 2047}, {0, 0, 0, 0, 0, 1}, 0},
+    // Weights after ModDown: nine outputs of four rotations, one by 0, below the top level
+    {12, 11, 3, 3, 10, 4, 9, 0, 0, -1, {1, 0, 7, 2047}, {0, 0, 0, 1}, 0},
+    // The same with RESCALE
+    {12, 11, 3, 3, 10, 4, 9, 1, 0, -1, {1, 0, 7, 2047}, {0, 0, 0, 1}, 0},
+    // Unit weights with RESCALE on sixteen limbs, rotations by 0 and 3
+    {12, 15, 2, 2, 15, 2, 1, 1, 1, -1, {0, 3}, {0, 0}, 0},
+    // The interface's reduced-build example: 32 limbs, k = 12, dnum 3, R = 3, O = 2, RESCALE
+    {12, 31, 12, 3, 31, 3, 2, 1, 0, -1, {1, 0, 7}, {0, 0, 1}, 0},
+    // Weights after ModDown with six rotations in one group, three of them by 0 first
+    {12, 11, 3, 3, 10, 6, 9, 0, 0, -1, {0, 0, 0, 1, 2047, 5}, {0, 0, 0, 0, 1, 0}, 0},
+    // The same rotations in another order, with RESCALE
+    {12, 11, 3, 3, 10, 6, 9, 1, 0, -1, {1, 0, 7, 2047, 3, 0}, {0, 0, 0, 1, 0, 0}, 0},
+    // Weights after ModDown in two groups, the first all rotations by 0, so the outputs are
+    // partial sums in the workspace between the groups
+    {12, 5, 2, 3, 5, 7, 8, 0, 0, -1, {0, 0, 0, 0, 1, 2047, 3}, {0, 0, 0, 0, 0, 1, 0}, 0},
+    // Two keyed groups of rotations with RESCALE
+    {12, 5, 2, 3, 5, 7, 8, 1, 0, -1, {1, 0, 2, 5, 0, 2047, 3}, {0, 0, 0, 0, 0, 1, 0}, 0},
+    // Only a rotation by 0 on sixteen limbs, with RESCALE
+    {12, 15, 2, 2, 15, 1, 1, 1, 0, -1, {0}, {0}, 0},
+    // Outputs over the input in two groups of outputs: output 0 on ct_in, so the call copies
+    {12, 5, 2, 2, 5, 6, 6, 0, 0, -1, {1, 2, 3, 0, 5, 2047}, {0, 0, 0, 0, 0, 1}, 0, 0, 0, 0, 0, 0, 0, 0,
+     0, 0, 0, 1, 0},
+    // One group with output 0 a limb past ct_in: it meets the input elsewhere, so the call copies
+    {12, 15, 2, 2, 15, 2, 1, 0, 0, -1, {3, 5}, {0, 0}, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 18432},
+    // One group with output 0 on ct_in: each input limb is read before it is overwritten
+    {12, 15, 2, 2, 15, 2, 1, 0, 0, -1, {3, 5}, {0, 0}, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 0},
+    // The copy through the c0 and c1 slots of a call without keys
+    {12, 15, 2, 2, 15, 1, 1, 0, 0, -1, {0}, {0}, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 18432},
+    // Layers on sixteen limbs: 3x3 stride 2 with two copies, and a depthwise 3x3
+    {12, 15, 2, 2, 15, 0, 0, 0, 0, -1, {0}, {0}, 0, 0, 8, 8, 4, 8, 1, 3, 2, 0},
+    {12, 15, 2, 2, 15, 0, 0, 0, 0, -1, {0}, {0}, 0, 0, 8, 8, 8, 8, 1, 3, 1, 1},
+};
+
+// Streamed placements at N = 2^14 (four blocks a limb) on 16 banks of 4096 rows at 8 lanes
+// (32 slots), run under +stream_large
+static const case_t large_stream_cases[] = {
+    // Two groups of three outputs, rotation by 0, by slots minus 1 and conjugation
+    {14, 5, 2, 2, 5, 6, 6, 0, 0, -1, {1, 0, 8191, 2, 3, 0}, {0, 0, 0, 1, 0, 0}, 0},
+    // Weights after ModDown in three groups, the first all by 0
+    {14, 5, 2, 3, 5, 7, 8, 0, 0, -1, {0, 0, 0, 1, 8191, 2, 3}, {0, 0, 0, 0, 0, 1, 0}, 0},
+    // Only a rotation by 0, with RESCALE
+    {14, 7, 2, 2, 7, 1, 1, 1, 0, -1, {0}, {0}, 0},
+    // One digit, two rotations into one output, RESCALE
+    {14, 3, 2, 1, 3, 2, 1, 1, 0, -1, {1, 5}, {0, 0}, 0},
+};
+
+enum { STREAM_BASE = 2000, LARGE_STREAM_BASE = 3000 };
+
+int exp_num_stream_cases(int large) {
+  return large ? (int)(sizeof large_stream_cases / sizeof large_stream_cases[0])
+               : (int)(sizeof stream_cases / sizeof stream_cases[0]);
+}
+int exp_stream_case(int large, int i) { return (large ? LARGE_STREAM_BASE : STREAM_BASE) + i; }
 
 // Random shapes small enough for the testbench scratchpad
 static case_t random_case(u64 *state) {
@@ -639,7 +745,12 @@ static u64 ws_bytes(void) {
 void exp_setup(int case_id, int seed, svBitVecVal *desc) {
   static case_t drawn;
   const case_t *c;
-  if (case_id == exp_accuracy_case()) {
+  int streamed = case_id >= STREAM_BASE;
+  if (case_id >= LARGE_STREAM_BASE) {
+    c = &large_stream_cases[case_id - LARGE_STREAM_BASE];
+  } else if (streamed) {
+    c = &stream_cases[case_id - STREAM_BASE];
+  } else if (case_id == exp_accuracy_case()) {
     c = &accuracy_case;
   } else if (case_id >= exp_num_cases()) {
     u64 state = (u64)seed * 1000003u + (u64)(case_id - exp_num_cases() + RANDOM_BASE);
@@ -674,6 +785,15 @@ void exp_setup(int case_id, int seed, svBitVecVal *desc) {
     snk_model_set(model, "outputs", c->outputs);
   }
   snk_model_set(model, "rescale", c->rescale);
+  // The model predicts CAPACITY by the rule with the streamed placement, for this build
+  snk_model_set(model, "streamed", 1);
+  snk_model_set(model, "lanes", LANES);
+  snk_model_set(model, "banks", BANKS);
+  snk_model_set(model, "bank_rows", BANK_ROWS);
+  if (streamed) {
+    snk_model_set(model, "show_plan", 1);
+    if (c->over_input) snk_model_set(model, "out_shift", c->out_shift);
+  }
   snk_model_set(model, "unit_weights", c->unit_weights);
   snk_model_set(model, "bad_keydir", c->bad_keydir);
   for (int r = 0; r < c->rotations && !case_conv; r++) {

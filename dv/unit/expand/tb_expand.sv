@@ -63,6 +63,11 @@ module tb_expand #(
   import "DPI-C" function int exp_failures();
   import "DPI-C" function int exp_num_cases();
   import "DPI-C" function int exp_accuracy_case();
+  import "DPI-C" function int exp_num_stream_cases(input int larger);
+  import "DPI-C" function int exp_stream_case(
+    input int larger,
+    input int i
+  );
 
   logic clk;
   logic rst_n;
@@ -446,6 +451,31 @@ module tb_expand #(
       ready_percent = 100;
       timeout_cycles = AccuracyTimeoutCycles;
       run_case(exp_accuracy_case(), 0);
+    end else if ($test$plusargs("stream")) begin
+      // Streamed placements with a free stream, then with a slow one
+      automatic int larger = $test$plusargs("stream_large") ? 1 : 0;
+      timeout_cycles = AccuracyTimeoutCycles;
+      for (int pass = 0; pass < 2; pass++) begin
+        ready_percent = (pass == 0) ? 100 : 30;
+        for (int c = 0; c < exp_num_stream_cases(larger); c++) begin
+          run_case(exp_stream_case(larger, c), 0);
+        end
+      end
+
+      // A unit error and an abort in mid-stream, then a reset, each followed by a clean job
+      ready_percent = 70;
+      inject_after  = 700;
+      inject_code   = ERR_AXI_RD;
+      run_case(exp_stream_case(larger, 0), int'(ERR_AXI_RD));
+      inject_after = 0;
+      run_case(exp_stream_case(larger, 0), 0);
+      abort_after = 450;
+      run_case(exp_stream_case(larger, 0), int'(ERR_ABORT));
+      abort_after = 0;
+      run_case(exp_stream_case(larger, 1), 0);
+      reset_after = 300;
+      run_case(exp_stream_case(larger, 0), 0);
+      run_case(exp_stream_case(larger, 0), 0);
     end else begin
       run_all_cases();
     end

@@ -1,0 +1,823 @@
+// Micro-op builder of the streamed key-switch loop. It decodes the loop
+// counters of snk_ks_stream into the operands, constants and workspace
+// addresses of the current step, and gives back the predicates of the loop.
+module snk_ks_stream_uop
+  import snk_pkg::*;
+  import snk_seq_expand_pkg::*;
+(
+    // Each step uses only part of the job shape
+    /* verilator lint_off UNUSEDSIGNAL */
+    input job_cfg_t                cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic     [SpadRowW-1:0] base_row[NumPools],
+
+    input  stream_loop_t  loop,
+    output stream_flags_t flags,
+    output logic          emit_valid,
+    output emit_t         emit
+);
+
+  function automatic logic [SpadRowW-1:0] slot_row(input logic [SpadRowW-1:0] base,
+                                                   input logic [LogNW-1:0] log_rows,
+                                                   input logic [SlotW-1:0] slot);
+    return base + (SpadRowW'(slot) << log_rows);
+  endfunction
+
+  // Loop counters
+  stream_state_e state;
+  logic [CountW-1:0] index;
+  logic [CountW-1:0] digit;
+  logic [CountW-1:0] acc;
+  logic [CountW-1:0] target;
+  logic poly;
+  logic [2:0] step;
+  logic source_select;
+  logic store_select;
+  logic [CountW-1:0] group;
+  logic [CountW-1:0] group_first;
+  logic [CountW-1:0] first_keyed_group;
+  logic [CountW-1:0] last_keyed_group;
+  logic [CountW-1:0] position;
+  logic [CountW-1:0] run_first;
+  logic [CountW-1:0] own_digit;
+  logic [CountW-1:0] rotation;
+  logic [LogNW+3:0] block;
+  logic set;
+  logic [GaloisW-1:0] galois;
+  logic [AxiAddrW-1:0] key_addr;
+  logic [AxiAddrW-1:0] weight_addr;
+  logic [AxiAddrW-1:0] load_addr;
+  logic [AxiAddrW-1:0] input_limb_offset;
+
+  assign state = loop.state;
+  assign index = loop.index;
+  assign digit = loop.digit;
+  assign acc = loop.acc;
+  assign target = loop.target;
+  assign poly = loop.poly;
+  assign step = loop.step;
+  assign source_select = loop.source_select;
+  assign store_select = loop.store_select;
+  assign group = loop.group;
+  assign group_first = loop.group_first;
+  assign first_keyed_group = loop.first_keyed_group;
+  assign last_keyed_group = loop.last_keyed_group;
+  assign position = loop.position;
+  assign run_first = loop.run_first;
+  assign own_digit = loop.own_digit;
+  assign rotation = loop.rotation;
+  assign block = loop.block;
+  assign set = loop.set;
+  assign galois = loop.galois;
+  assign key_addr = loop.key_addr;
+  assign weight_addr = loop.weight_addr;
+  assign load_addr = loop.load_addr;
+  assign input_limb_offset = loop.input_limb_offset;
+
+  logic [      CountW-1:0] total;
+  logic [      CountW-1:0] ring_set;
+  logic                    special;
+  logic [   PrimeIdxW-1:0] prime;
+  logic [      CountW-1:0] limb;
+  logic                    last_position;
+  logic                    last_group;
+  logic                    group_keyed;
+  logic [MaxRotations-1:0] group_mask;
+  logic [MaxRotations-1:0] group_keyed_mask;
+  logic [      CountW-1:0] group_last_keyed;
+  logic [      CountW-1:0] last_keyed_acc;
+  logic [      CountW-1:0] run_count;
+  logic                    final_run;
+  logic                    acc_plain;
+  logic                    make_digits;
+  logic                    park_digits;
+  logic [      CountW-1:0] last_unowned_digit;
+  logic                    digit_last_conversion;
+  logic                    weight_loop;
+  logic                    direct;
+  logic [      CountW-1:0] num_inner;
+  logic [      CountW-1:0] group_count;
+  logic [      CountW-1:0] group_left;
+  assign total = cfg.num_special + cfg.num_q;
+  assign num_inner = cfg.inner_outputs;
+  assign special = (position < cfg.num_special);
+  assign prime = special ? PrimeIdxW'(cfg.num_q_top + position) : PrimeIdxW'(position -
+                                                                             cfg.num_special);
+  assign limb = special ? position : position - cfg.num_special;
+  assign last_position = (position == total - 1'b1);
+  assign last_group = (group == cfg.groups - 1'b1);
+  assign weight_loop = !cfg.after && !cfg.unit_weight;
+  assign group_left = num_inner - group_first;
+  assign group_count = (group_left < cfg.group_size) ? group_left : cfg.group_size;
+  assign direct = cfg.after || cfg.unit_weight;
+
+  // One set of the block ring: the keys of a keyed call, then the group's weights
+  assign ring_set = (cfg.has_keyed ? cfg.digits << 1 : '0) +
+      (cfg.after ? CountW'(1) : cfg.unit_weight ? '0 : cfg.group_size);
+
+  // Accumulators of the group; with the weights after ModDown they are rotations
+  assign group_mask = ((MaxRotations'(1) << group_count) - 1'b1) << group_first;
+  assign group_keyed_mask = cfg.keyed_mask & group_mask;
+  assign group_keyed = cfg.after ? (group_keyed_mask != '0) : cfg.has_keyed;
+
+  always_comb begin
+    group_last_keyed = cfg.last_keyed;
+    if (cfg.after) begin
+      group_last_keyed = group_first;
+      for (int r = 0; r < MaxRotations; r++) begin
+        if (group_keyed_mask[r]) group_last_keyed = CountW'(r);
+      end
+    end
+  end
+  assign last_keyed_acc = cfg.after ? group_last_keyed - group_first : group_count - 1'b1;
+  assign acc_plain = !cfg.has_keyed || (cfg.after && !cfg.keyed_mask[DirIdxW'(group_first+acc)]);
+
+  // Digits are converted by the first keyed group and parked for later ones
+  assign make_digits = (group == first_keyed_group);
+  assign park_digits = make_digits && (last_keyed_group != first_keyed_group);
+
+  // A run of T_d Q limbs shares one ModDown pass
+  assign run_count = (cfg.num_q - run_first < cfg.down_targets) ? cfg.num_q - run_first :
+      cfg.down_targets;
+  assign final_run = (run_first + cfg.down_targets >= cfg.num_q);
+
+  // Digit being made
+  logic [CountW-1:0] digit_size;
+  logic [CountW-1:0] digit_first;
+  logic [CountW-1:0] digit_group;
+  logic              digit_owned;
+
+  assign digit_owned = !special && (digit == own_digit);
+  assign digit_size  = (digit == cfg.digits - 1'b1) ? cfg.last_digit : cfg.alpha;
+  assign digit_first = CountW'(digit * cfg.alpha);
+  always_comb begin
+    if (special) begin
+      digit_group = cfg.num_q - digit_size + position;
+    end else if (limb < digit_first) begin
+      digit_group = limb;
+    end else begin
+      digit_group = limb - digit_size;
+    end
+  end
+  assign last_unowned_digit = (own_digit == cfg.digits - 1'b1) ? cfg.digits - CountW'(2) :
+      cfg.digits - 1'b1;
+  assign digit_last_conversion = (cfg.digits == CountW'(1)) ?
+      (position == cfg.num_special - 1'b1) :
+      (last_position && digit == last_unowned_digit);
+
+  // The conversion tables die at the last read of the last keyed group. When
+  // that group also makes the digits and the final run is longer than one
+  // limb, a ModUp conversion of the last limb comes after the final pass.
+  logic table_last_moddown;
+  logic table_last_modup;
+
+  assign table_last_modup = make_digits && (group == last_keyed_group) &&
+      cfg.digits != CountW'(1) && (run_first + cfg.down_targets != limb);
+  assign table_last_moddown = (group == last_keyed_group) && !(make_digits &&
+      cfg.digits != CountW'(1) && cfg.num_q - run_first > CountW'(1));
+
+  // Rotation range and block loop
+  logic [ LogNW+3:0] num_blocks;
+  logic              last_block;
+  logic              last_rotation;
+  logic              first_rotation;
+  logic              keyed;
+  logic [CountW-1:0] rotation_end;
+  logic [CountW-1:0] acc_index;
+  logic              last_acc;
+  logic              chain_add;
+
+  assign num_blocks = (LogNW + 4)'(1) << cfg.log_blocks;
+  assign last_block = (block == num_blocks - 1'b1);
+  assign rotation_end = cfg.after ? group_first + group_count - 1'b1 : cfg.rotations - 1'b1;
+  assign last_rotation = (rotation == rotation_end);
+  assign first_rotation = cfg.after || (rotation == (special ? cfg.first_keyed : '0));
+  assign keyed = (galois != GaloisW'(1));
+  assign acc_index = cfg.after ? rotation - group_first : acc;
+  assign last_acc = cfg.after || (acc == group_count - 1'b1);
+  assign chain_add = (digit != '0) || (cfg.unit_weight && !first_rotation);
+  // Operands
+  logic [LogNW-1:0] log_rows;
+  logic [LogNW-1:0] log_block_rows;
+  logic [LimbRowW-1:0] block_first_row;
+  logic [LimbRowW:0] block_num_rows;
+
+  assign log_rows = cfg.log_slot_rows;
+  assign log_block_rows = cfg.log_block_rows;
+  assign block_first_row = LimbRowW'(block) << log_block_rows;
+  assign block_num_rows = (LimbRowW + 1)'(1) << log_block_rows;
+
+  function automatic operand_t ring_entry(
+      input logic [SpadRowW-1:0] base, input logic [LogNW-1:0] log_entry_rows,
+      input logic ring_set_index, input logic [CountW-1:0] entries,
+      input logic [CountW-1:0] entry_index, input logic last_read);
+    operand_t value;
+    value = operand(
+        RegRing + RegionW'(ring_set_index) * RegionW'(RingSetMax) + RegionW'(entry_index),
+        base + ((SpadRowW'(ring_set_index) * SpadRowW'(entries) + SpadRowW'(entry_index))
+                            << log_entry_rows),
+        last_read
+    );
+    value.block = 1'b1;
+    return value;
+  endfunction
+
+  operand_t             source_write;
+  operand_t             source_read;
+  operand_t             tmp_write;
+  operand_t             tmp_read;
+  operand_t             ntt_out_write;
+  operand_t             ntt_out_read;
+  operand_t             scratch_operand;
+  operand_t             partial_up;
+  operand_t             partial_down;
+  operand_t             digit_operand;
+  operand_t             c0_operand;
+  operand_t             c1_operand;
+  operand_t             acc_operand;
+  operand_t             temp_operand;
+  operand_t             chain_operand;
+  operand_t             store_operand;
+  operand_t             key_entry;
+  operand_t             weight_entry;
+  logic     [SlotW-1:0] temp_slot;
+  logic     [SlotW-1:0] down_slot;
+
+  assign source_write = operand(
+      RegSource + RegionW'(source_select),
+      slot_row(
+          base_row[PoolSource], log_rows, SlotW'(source_select)
+      ),
+      1'b0
+  );
+  assign source_read = operand(
+      RegSource + RegionW'(source_select),
+      slot_row(
+          base_row[PoolSource], log_rows, SlotW'(source_select)
+      ),
+      1'b1
+  );
+  assign tmp_write = operand(RegTmp, base_row[PoolTmp], 1'b0);
+  assign tmp_read = operand(RegTmp, base_row[PoolTmp], 1'b1);
+  assign ntt_out_write = operand(RegNttOut, base_row[PoolNttOut], 1'b0);
+  assign ntt_out_read = operand(RegNttOut, base_row[PoolNttOut], 1'b1);
+  assign scratch_operand = operand(RegScratch, base_row[PoolScratch], 1'b1);
+  assign partial_up = operand(RegPartialUp, base_row[PoolPartialUp], 1'b0);
+  assign down_slot = (SlotW'(acc) * 2 + SlotW'(poly)) * SlotW'(cfg.down_targets) +
+      SlotW'(state == StPass ? target : CountW'(limb - run_first));
+  assign partial_down = operand(
+      RegPartialDown, slot_row(base_row[PoolPartialDown], log_rows, down_slot), 1'b0
+  );
+  assign c0_operand = operand(RegC0, base_row[PoolC0], 1'b0);
+  assign c1_operand = cfg.has_keyed ? operand(
+      RegDigit + RegionW'(own_digit),
+      slot_row(
+          base_row[PoolDigit], log_rows, SlotW'(own_digit)
+      ),
+      1'b0
+  ) : operand(
+      RegC1, base_row[PoolC1], 1'b0
+  );
+  assign digit_operand = operand(
+      RegDigit + RegionW'(digit), slot_row(base_row[PoolDigit], log_rows, SlotW'(digit)), 1'b0
+  );
+  assign acc_operand = operand(
+      RegAccQ + RegionW'(poly),
+      slot_row(
+          base_row[PoolAccQ],
+          log_rows,
+          SlotW'(poly) * SlotW'(cfg.group_size) + SlotW'(
+                                        state == StFinish || state == StSpecialEnd ||
+                                        state == StWeight ? acc : acc_index)
+      ),
+      1'b0
+  );
+  assign temp_slot = (cfg.log_blocks == '0) ? SlotW'({set, poly}) : SlotW'(poly);
+  assign temp_operand = operand(
+      RegTemp + RegionW'({set, poly}), slot_row(base_row[PoolTemp], log_rows, temp_slot), 1'b0
+  );
+  assign chain_operand = direct ? acc_operand : temp_operand;
+  assign store_operand = operand(
+      RegStore + RegionW'(store_select),
+      slot_row(
+          base_row[PoolStore], log_rows, SlotW'(store_select)
+      ),
+      1'b0
+  );
+  assign key_entry = ring_entry(
+      base_row[PoolRing], log_block_rows, set, ring_set, {digit[CountW-2:0], poly}, 1'b1
+  );
+  assign weight_entry = ring_entry(
+      base_row[PoolRing],
+      log_block_rows,
+      set,
+      ring_set,
+      (cfg.has_keyed ? cfg.digits << 1 : '0) + (cfg.after ? '0 : acc),
+      poly
+  );
+
+  // Workspace limbs
+  logic     [ WsLimbW-1:0] coef_limb;
+  logic     [ WsLimbW-1:0] accp_limb;
+  logic     [ WsLimbW-1:0] out_limb;
+  logic     [ WsLimbW-1:0] parked_limb;
+  logic     [  CountW-1:0] output_index;
+  logic     [AxiAddrW-1:0] out_addr;
+  logic                    input_from_copy;
+  ws_ref_t                 load_ws;
+  logic                    input_last;
+  operand_t                input_source;
+  operand_t                copy_source;
+
+  assign output_index = (state == StWeight) ? acc : group_first + acc;
+  assign coef_limb = WsLimbW'(digit_first) + WsLimbW'(index);
+  assign accp_limb = (WsLimbW'(acc) * 2 + WsLimbW'(poly)) * WsLimbW'(cfg.num_special) +
+      WsLimbW'(state == StPass ? index : position);
+  assign out_limb = (WsLimbW'(output_index) * 2 + WsLimbW'(poly)) * WsLimbW'(cfg.num_q) +
+      WsLimbW'(limb);
+  assign parked_limb = special ? WsLimbW'(position) * WsLimbW'(cfg.digits) + WsLimbW'(digit) :
+      WsLimbW'(cfg.num_special) * WsLimbW'(cfg.digits) +
+      WsLimbW'(limb) * WsLimbW'(cfg.digits - 1'b1) +
+      WsLimbW'(digit > own_digit ? CountW'(digit - 1'b1) : digit);
+  assign out_addr = cfg.ct_out_addr + AxiAddrW'(HeaderBytes) + addr_times(
+      cfg.out_stride, output_index
+  ) + (poly ? cfg.out_poly_bytes : '0) + input_limb_offset;
+  assign input_from_copy = cfg.copy_input;
+
+  // Loads of the input, from ct_in or from the copy
+  always_comb begin
+    load_ws = cfg.ws_in;
+    load_ws.last_read = cfg.ws_in.last_read && input_last;
+  end
+  assign input_source = ws_operand(load_ws, base_row[PoolC0]);
+  assign copy_source = operand(
+      RegWsCopy, base_row[PoolC0], last_group && limb == cfg.num_q - 1'b1 && step == 3'd1
+  );
+
+  always_comb begin
+    if (cfg.copy_input) begin
+      input_last = (state == StCopy) && index == cfg.num_q - 1'b1 &&
+          (cfg.has_keyed || poly) && step == 3'd0;
+    end else begin
+      input_last = (state == StInputs) && last_group && limb == cfg.num_q - 1'b1 && step == 3'd1;
+    end
+  end
+
+  // Micro-op of the current step
+  always_comb begin
+    emit = '0;
+    emit.sel = ConstNone;
+    emit.idx = prime;
+    emit.uop.prime = prime;
+    emit.uop.log_n = cfg.log_n;
+    emit.uop.num_rows = (LimbRowW + 1)'(1) << log_rows;
+    emit.uop.galois = GaloisW'(1);
+    emit_valid = 1'b0;
+    case (state)
+      StTable: begin
+        emit_valid = 1'b1;
+        emit.uop.prime = '0;
+        emit.idx = '0;
+        emit.uop.unit = UNIT_DMA_RD;
+        emit.uop.op = DmaOpLoad;
+        emit.uop.num_rows = (LimbRowW + 1)'(cfg.table_rows[index[2:0]]);
+        emit.uop.dst[0] = operand(
+            RegTable, slot_row(base_row[PoolTable], cfg.log_table_rows, SlotW'(index)), 1'b0);
+        emit.uop.mem_addr = cfg.table_addr[index[2:0]];
+      end
+
+      // c1 to coefficient form in the workspace, copied on the way with a copy
+      StPrep: begin
+        emit_valid = 1'b1;
+        emit.uop.prime = PrimeIdxW'(index);
+        emit.idx = PrimeIdxW'(index);
+        case (step)
+          3'd0: begin
+            emit.uop.unit = UNIT_DMA_RD;
+            emit.uop.op = DmaOpLoad;
+            emit.uop.src[0] = input_source;
+            emit.uop.dst[0] = source_write;
+            emit.uop.mem_addr = load_addr;
+          end
+          3'd1: begin
+            emit.uop.unit = UNIT_DMA_WR;
+            emit.uop.op = DmaOpStore;
+            emit.uop.src[0] = source_write;
+            emit.uop.dst[0] = operand(RegWsCopy, base_row[PoolC0], 1'b0);
+            emit.uop.mem_addr =
+                spill_limb_addr(cfg.ws_copy_addr, cfg.log_n, WsLimbW'(cfg.num_q) + WsLimbW'(index));
+          end
+          3'd2: begin
+            emit.uop.unit = UNIT_LANES;
+            emit.uop.op = LOP_MULC;
+            emit.uop.src[0] = source_read;
+            emit.uop.dst[0] = tmp_write;
+            emit.sel = ConstHatInv;
+          end
+          3'd3: begin
+            emit.uop.unit = UNIT_NTT;
+            emit.uop.op = NttOpInverse;
+            emit.uop.src[0] = tmp_read;
+            emit.uop.dst[0] = ntt_out_write;
+            emit.uop.dst[1] = scratch_operand;
+          end
+          default: begin
+            emit.uop.unit = UNIT_DMA_WR;
+            emit.uop.op = DmaOpStore;
+            emit.uop.src[0] = ntt_out_read;
+            emit.uop.dst[0] = operand(RegWsCoef, base_row[PoolC0], 1'b0);
+            emit.uop.mem_addr = spill_limb_addr(cfg.spill_addr, cfg.log_n, WsLimbW'(index));
+          end
+        endcase
+      end
+
+      // The rest of the input into the copy: c0 through the source ring, or
+      // both polynomials through their own slots in a call without keys
+      StCopy: begin
+        emit_valid = 1'b1;
+        emit.uop.prime = PrimeIdxW'(index);
+        emit.idx = PrimeIdxW'(index);
+        if (step == 3'd0) begin
+          emit.uop.unit = UNIT_DMA_RD;
+          emit.uop.op = DmaOpLoad;
+          emit.uop.src[0] = input_source;
+          emit.uop.dst[0] = cfg.has_keyed ? source_write : poly ? c1_operand : c0_operand;
+          emit.uop.mem_addr = load_addr;
+        end else begin
+          emit.uop.unit = UNIT_DMA_WR;
+          emit.uop.op = DmaOpStore;
+          emit.uop.src[0] = cfg.has_keyed ? source_read : poly ? c1_operand : c0_operand;
+          emit.uop.src[0].last_read = 1'b1;
+          emit.uop.dst[0] = operand(RegWsCopy, base_row[PoolC0], 1'b0);
+          emit.uop.mem_addr = spill_limb_addr(cfg.ws_copy_addr, cfg.log_n,
+                                              (poly ? WsLimbW'(cfg.num_q) : '0) + WsLimbW'(index));
+        end
+      end
+
+      // One digit limb: its sources accumulated one at a time, then a forward
+      // transform, or the parked limb in a later group
+      StDigit: begin
+        emit_valid = !digit_owned;
+        if (!make_digits) begin
+          emit.uop.unit = UNIT_DMA_RD;
+          emit.uop.op = DmaOpLoad;
+          emit.uop.src[0] = operand(RegWsDigit, base_row[PoolC0],
+                                    digit_last_conversion && group == last_keyed_group);
+          emit.uop.dst[0] = digit_operand;
+          emit.uop.mem_addr = spill_limb_addr(cfg.ws_digit_addr, cfg.log_n, parked_limb);
+        end else begin
+          case (step)
+            3'd0: begin
+              emit.uop.unit = UNIT_DMA_RD;
+              emit.uop.op = DmaOpLoad;
+              emit.uop.src[0] = operand(RegWsCoef, base_row[PoolC0],
+                                        digit_last_conversion && index == digit_size - 1'b1);
+              emit.uop.dst[0] = source_write;
+              emit.uop.mem_addr = spill_limb_addr(cfg.spill_addr, cfg.log_n, coef_limb);
+            end
+            3'd1: begin
+              emit.uop.unit = UNIT_BCONV;
+              emit.uop.op = BconvOpAccumulate;
+              emit.uop.count = 6'(digit_size);
+              emit.uop.imm = CoeffW'(digit_size) +
+                  CoeffW'(digit_group) * (CoeffW'(digit_size) + CoeffW'(1)) +
+                  (CoeffW'(index) << 16);
+              emit.uop.src[0] = source_read;
+              emit.uop.src[1] = operand(
+                RegTable,
+                slot_row(
+                  base_row[PoolTable], cfg.log_table_rows, SlotW'(digit)
+                ),
+                table_last_modup && digit_last_conversion && index == digit_size - 1'b1
+              );
+              if (index != '0) begin
+                emit.uop.src[2] = partial_up;
+              end
+              emit.uop.dst[0] = partial_up;
+            end
+            3'd2: begin
+              emit.uop.unit = UNIT_NTT;
+              emit.uop.op = NttOpForward;
+              emit.uop.src[0] = partial_up;
+              emit.uop.src[0].last_read = 1'b1;
+              emit.uop.dst[0] = digit_operand;
+              emit.uop.dst[1] = scratch_operand;
+            end
+            default: begin
+              emit.uop.unit = UNIT_DMA_WR;
+              emit.uop.op = DmaOpStore;
+              emit.uop.src[0] = digit_operand;
+              emit.uop.dst[0] = operand(RegWsDigit, base_row[PoolC0], 1'b0);
+              emit.uop.mem_addr = spill_limb_addr(cfg.ws_digit_addr, cfg.log_n, parked_limb);
+            end
+          endcase
+        end
+      end
+
+      // c0 and c1 of a Q limb, c1 into the slot of the digit that owns it
+      StInputs: begin
+        emit_valid = 1'b1;
+        emit.uop.unit = UNIT_DMA_RD;
+        emit.uop.op = DmaOpLoad;
+        emit.uop.src[0] = input_from_copy ? copy_source : input_source;
+        emit.uop.dst[0] = (step == 3'd0) ? c0_operand : c1_operand;
+        emit.uop.mem_addr = input_from_copy ? spill_limb_addr(
+            cfg.ws_copy_addr, cfg.log_n,
+                ((step == 3'd0) ? '0 : WsLimbW'(cfg.num_q)) + WsLimbW'(limb)) : cfg.ct_in_addr +
+            AxiAddrW'(HeaderBytes) + ((step == 3'd0) ? '0 : cfg.out_poly_bytes) + input_limb_offset;
+      end
+
+      // Special limbs of one accumulator polynomial into the partial sums of the run
+      StPass: begin
+        emit_valid = !acc_plain;
+        if (step == 3'd0) begin
+          emit.uop.unit = UNIT_DMA_RD;
+          emit.uop.op = DmaOpLoad;
+          emit.uop.src[0] = operand(
+            RegWsAccP,
+            base_row[PoolC0],
+            final_run && acc == last_keyed_acc && poly && index == cfg.num_special - 1'b1
+          );
+          emit.uop.dst[0] = source_write;
+          emit.uop.mem_addr = spill_limb_addr(cfg.ws_acc_addr, cfg.log_n, accp_limb);
+        end else begin
+          emit.uop.unit = UNIT_BCONV;
+          emit.uop.op = BconvOpAccumulate;
+          emit.uop.prime = PrimeIdxW'(run_first + target);
+          emit.idx = PrimeIdxW'(run_first + target);
+          emit.uop.count = 6'(cfg.num_special);
+          emit.uop.imm = CoeffW'(cfg.num_special) +
+              CoeffW'(run_first + target) * (CoeffW'(cfg.num_special) + CoeffW'(1)) +
+              (CoeffW'(index) << 16);
+          emit.uop.src[0] = source_read;
+          emit.uop.src[0].last_read = (target == run_count - 1'b1);
+          emit.uop.src[1] = operand(
+            RegTable,
+            slot_row(
+              base_row[PoolTable], cfg.log_table_rows, SlotW'(TableModDown)
+            ),
+            table_last_moddown && final_run && acc == last_keyed_acc && poly &&
+              index == cfg.num_special - 1'b1 && target == run_count - 1'b1
+          );
+          if (index != '0) begin
+            emit.uop.src[2] = partial_down;
+          end
+          emit.uop.dst[0] = partial_down;
+        end
+      end
+
+      StRotKey: begin
+        emit_valid = 1'b1;
+        emit.uop.unit = UNIT_DMA_RD;
+        emit.uop.op = DmaOpLoad;
+        emit.uop.num_rows = block_num_rows;
+        emit.uop.dst[0] = key_entry;
+        emit.uop.dst[0].last_read = 1'b0;
+        emit.uop.mem_addr = key_addr;
+      end
+
+      StRotWeight: begin
+        emit_valid = 1'b1;
+        emit.uop.unit = UNIT_DMA_RD;
+        emit.uop.op = DmaOpLoad;
+        emit.uop.num_rows = block_num_rows;
+        emit.uop.dst[0] = weight_entry;
+        emit.uop.dst[0].last_read = 1'b0;
+        emit.uop.mem_addr = weight_addr;
+      end
+
+      StRotChain: begin
+        emit_valid = 1'b1;
+        emit.uop.unit = UNIT_LANES;
+        emit.uop.first_row = block_first_row;
+        emit.uop.num_rows = block_num_rows;
+        emit.uop.op = chain_add ? LOP_MAC : LOP_MUL;
+        emit.uop.galois = galois;
+        emit.uop.src[0] = digit_operand;
+        emit.uop.src[0].last_read = last_block && poly && (digit_owned ? last_rotation :
+            rotation == group_last_keyed);
+        emit.uop.src[1] = key_entry;
+        if (chain_add) begin
+          emit.uop.src[2] = chain_operand;
+        end
+        emit.uop.dst[0] = chain_operand;
+      end
+
+      StRotC0: begin
+        emit_valid = 1'b1;
+        emit.uop.unit = UNIT_LANES;
+        emit.uop.first_row = block_first_row;
+        emit.uop.num_rows = block_num_rows;
+        emit.uop.op = LOP_MACC;
+        emit.uop.galois = galois;
+        emit.uop.src[0] = c0_operand;
+        emit.uop.src[0].last_read = last_rotation && last_block;
+        emit.uop.src[2] = chain_operand;
+        emit.uop.dst[0] = chain_operand;
+        emit.sel = ConstPMod;
+      end
+
+      StRotAcc: begin
+        emit_valid = 1'b1;
+        emit.uop.unit = UNIT_LANES;
+        emit.uop.first_row = block_first_row;
+        emit.uop.num_rows = block_num_rows;
+        emit.uop.src[0] = temp_operand;
+        emit.uop.src[0].last_read = last_acc;
+        emit.uop.src[1] = weight_entry;
+        emit.uop.dst[0] = acc_operand;
+        emit.uop.op = first_rotation ? LOP_MUL : LOP_MAC;
+        if (!first_rotation) begin
+          emit.uop.src[2] = acc_operand;
+        end
+      end
+
+      StRotZero: begin
+        emit_valid = 1'b1;
+        emit.uop.unit = UNIT_LANES;
+        emit.uop.first_row = block_first_row;
+        emit.uop.num_rows = block_num_rows;
+        if (weight_loop && step == 3'd0) begin
+          emit.uop.op = LOP_MUL;
+          emit.uop.src[0] = poly ? c1_operand : c0_operand;
+          emit.uop.src[0].last_read = last_rotation && last_block && last_acc;
+          emit.uop.src[1] = weight_entry;
+          emit.uop.dst[0] = temp_operand;
+        end else begin
+          emit.uop.op = first_rotation ? LOP_MULC : LOP_MACC;
+          emit.uop.src[0] = weight_loop ? temp_operand : poly ? c1_operand : c0_operand;
+          emit.uop.src[0].last_read = weight_loop || (last_rotation && last_block && last_acc);
+          if (!first_rotation) begin
+            emit.uop.src[2] = acc_operand;
+          end
+          emit.uop.dst[0] = acc_operand;
+          emit.sel = ConstPMod;
+        end
+      end
+
+      // Accumulators of a special limb to coefficient form and out to the workspace
+      StSpecialEnd: begin
+        emit_valid = !acc_plain;
+        case (step)
+          3'd0: begin
+            emit.uop.unit = UNIT_LANES;
+            emit.uop.op = LOP_MULC;
+            emit.uop.src[0] = acc_operand;
+            emit.uop.src[0].last_read = (acc == last_keyed_acc);
+            emit.uop.dst[0] = tmp_write;
+            emit.sel = ConstHatInv;
+          end
+          3'd1: begin
+            emit.uop.unit = UNIT_NTT;
+            emit.uop.op = NttOpInverse;
+            emit.uop.src[0] = tmp_read;
+            emit.uop.dst[0] = ntt_out_write;
+            emit.uop.dst[1] = scratch_operand;
+          end
+          default: begin
+            emit.uop.unit = UNIT_DMA_WR;
+            emit.uop.op = DmaOpStore;
+            emit.uop.src[0] = ntt_out_read;
+            emit.uop.dst[0] = operand(RegWsAccP, base_row[PoolC0], 1'b0);
+            emit.uop.mem_addr = spill_limb_addr(cfg.ws_acc_addr, cfg.log_n, accp_limb);
+          end
+        endcase
+      end
+
+      // ModDown of one Q limb: the transformed partial sum off the accumulator, times P^-1
+      StFinish: begin
+        emit_valid = !(acc_plain && step == 3'd0) && !(cfg.after && step == 3'd2);
+        case (step)
+          3'd0: begin
+            emit.uop.unit = UNIT_NTT;
+            emit.uop.op = NttOpForward;
+            emit.uop.src[0] = partial_down;
+            emit.uop.src[0].last_read = (acc == last_keyed_acc) && poly &&
+                (limb == run_first + run_count - 1'b1);
+            emit.uop.dst[0] = ntt_out_write;
+            emit.uop.dst[1] = scratch_operand;
+          end
+          3'd1: begin
+            emit.uop.unit = UNIT_LANES;
+            emit.uop.src[0] = acc_operand;
+            emit.uop.src[0].last_read = (acc == group_count - 1'b1);
+            if (!acc_plain) begin
+              emit.uop.op = LOP_SUBMULC;
+              emit.uop.src[1] = ntt_out_read;
+            end else begin
+              emit.uop.op = LOP_MULC;
+            end
+            emit.uop.dst[0] = cfg.after ? acc_operand : store_operand;
+            emit.sel = ConstPInv;
+          end
+          default: begin
+            emit.uop.unit = UNIT_DMA_WR;
+            emit.uop.op = DmaOpStore;
+            emit.uop.src[0] = store_operand;
+            emit.uop.src[0].last_read = 1'b1;
+            emit.uop.dst[0] = cfg.rescale ? operand(RegWsOut, base_row[PoolC0], 1'b0) :
+                ws_operand(cfg.ws_out, base_row[PoolC0]);
+            emit.uop.mem_addr = cfg.rescale ?
+                spill_limb_addr(cfg.out_spill_addr, cfg.log_n, out_limb) : out_addr;
+          end
+        endcase
+      end
+
+      // Weights after ModDown: the group's share of each output, added to its
+      // partial sum in the workspace
+      StWeight: begin
+        emit_valid = !(group == '0 && step <= 3'd1);
+        case (step)
+          3'd0, 3'd1: begin
+            emit.uop.unit = UNIT_DMA_RD;
+            emit.uop.op = DmaOpLoad;
+            emit.uop.src[0] = operand(
+              RegWsOut,
+              base_row[PoolC0],
+              last_group && !cfg.rescale &&
+                                      limb == cfg.num_q - 1'b1 &&
+                                      acc == cfg.outputs - 1'b1 && poly
+            );
+            emit.uop.dst[0] = store_operand;
+            emit.uop.mem_addr = spill_limb_addr(cfg.out_spill_addr, cfg.log_n, out_limb);
+          end
+          3'd2: begin
+            emit.uop.unit = UNIT_DMA_RD;
+            emit.uop.op = DmaOpLoad;
+            emit.uop.num_rows = block_num_rows;
+            emit.uop.dst[0] = weight_entry;
+            emit.uop.dst[0].last_read = 1'b0;
+            emit.uop.mem_addr = weight_addr;
+          end
+          3'd3, 3'd4: begin
+            emit.uop.unit = UNIT_LANES;
+            emit.uop.first_row = block_first_row;
+            emit.uop.num_rows = block_num_rows;
+            emit.uop.op = (group == '0 && rotation == group_first) ? LOP_MUL : LOP_MAC;
+            emit.uop.src[0] = operand(
+              RegAccQ + RegionW'(poly),
+              slot_row(
+                base_row[PoolAccQ],
+                log_rows,
+                SlotW'(poly) * SlotW'(cfg.group_size) + SlotW'(rotation - group_first)
+              ),
+              acc == cfg.outputs - 1'b1 && last_rotation && last_block
+            );
+            emit.uop.src[1] = weight_entry;
+            if (!(group == '0 && rotation == group_first)) begin
+              emit.uop.src[2] = store_operand;
+            end
+            emit.uop.dst[0] = store_operand;
+          end
+          default: begin
+            emit.uop.unit = UNIT_DMA_WR;
+            emit.uop.op = DmaOpStore;
+            emit.uop.src[0] = store_operand;
+            emit.uop.src[0].last_read = 1'b1;
+            if (last_group && !cfg.rescale) begin
+              emit.uop.dst[0]   = ws_operand(cfg.ws_out, base_row[PoolC0]);
+              emit.uop.mem_addr = out_addr;
+            end else begin
+              emit.uop.dst[0]   = operand(RegWsOut, base_row[PoolC0], 1'b0);
+              emit.uop.mem_addr = spill_limb_addr(cfg.out_spill_addr, cfg.log_n, out_limb);
+            end
+          end
+        endcase
+      end
+
+      default: emit_valid = 1'b0;
+    endcase
+  end
+
+  // Position after the current one in the group's walk
+  logic next_needs_digits;
+  logic entering_q;
+
+  assign entering_q = (position + 1'b1 == cfg.num_special);
+  assign next_needs_digits = group_keyed &&
+      !(cfg.digits == CountW'(1) && position + 1'b1 >= cfg.num_special);
+
+  // Predicates for the loop control
+  assign flags.special = special;
+  assign flags.limb = limb;
+  assign flags.last_position = last_position;
+  assign flags.last_group = last_group;
+  assign flags.weight_loop = weight_loop;
+  assign flags.direct = direct;
+  assign flags.group_count = group_count;
+  assign flags.group_keyed = group_keyed;
+  assign flags.acc_plain = acc_plain;
+  assign flags.make_digits = make_digits;
+  assign flags.park_digits = park_digits;
+  assign flags.run_count = run_count;
+  assign flags.digit_owned = digit_owned;
+  assign flags.digit_size = digit_size;
+  assign flags.last_block = last_block;
+  assign flags.last_rotation = last_rotation;
+  assign flags.keyed = keyed;
+  assign flags.last_acc = last_acc;
+  assign flags.entering_q = entering_q;
+  assign flags.next_needs_digits = next_needs_digits;
+  assign flags.num_blocks = num_blocks;
+
+endmodule
