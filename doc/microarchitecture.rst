@@ -301,12 +301,10 @@ Streamed placement
 The streamed placement is a third way to place a call. The plan walks it
 after the other two, and a streamed call runs in a sub-expander of its own
 (``snk_ks_stream`` with its micro-op builder ``snk_ks_stream_uop``), so the
-resident and spilled calls keep their micro-ops. Two parts of the design
-below are not built yet. The limb loop makes the digits of a position after
+resident and spilled calls keep their micro-ops. One part of the design
+below is not built yet. The limb loop makes the digits of a position after
 the rotations of the position before, in one buffer, even where the plan has
-room for the second buffer. The channel sums of a layer keep one region for
-their extent, so a streamed sum's loads wait for its own stores of the limb
-before.
+room for the second buffer.
 
 The resident and spilled placements keep c0, c1 and a key ring of whole limbs
 in the scratchpad. At N = 2^16 the full build has 32 slots, so a call fits

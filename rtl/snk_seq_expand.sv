@@ -95,6 +95,7 @@ module snk_seq_expand
   logic                     expect_valid;
   logic       [GaloisW-1:0] expect_galois;
   logic      [AxiAddrW-1:0] layer_ws_used;
+  logic                     plan_stream;
 
   assign walk_start = (state == ExSetup) && setup_done && setup_error == ERR_NONE &&
       !stop_pending && layer;
@@ -114,6 +115,7 @@ module snk_seq_expand
       .error          (walk_error),
       .ws_used        (layer_ws_used),
       .advance        (walk_advance),
+      .call_streamed  (plan_stream),
       .kind           (call_kind),
       .call           (call),
       .kernel_call    (kernel_call),
@@ -167,7 +169,6 @@ module snk_seq_expand
   logic                plan_fits;
   logic                plan_spill;
   logic                plan_spill_out;
-  logic                plan_stream;
   logic [  CountW-1:0] plan_group_size;
   logic [  CountW-1:0] plan_groups;
   logic [  CountW-1:0] plan_down_targets;
@@ -250,6 +251,9 @@ module snk_seq_expand
     run_cfg.spill_out = plan_spill_out || (plan_stream && cfg.rescale);
     run_cfg.out_spill_addr = out_spill_addr;
     run_cfg.stream = plan_stream;
+    if (plan_stream) begin
+      run_cfg.ws_out = cfg.ws_out_streamed;
+    end
     run_cfg.group_size = plan_group_size;
     run_cfg.groups = plan_groups;
     run_cfg.down_targets = plan_down_targets;

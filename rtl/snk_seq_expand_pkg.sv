@@ -226,6 +226,7 @@ package snk_seq_expand_pkg;
     logic [AxiAddrW-1:0] weight_stride;
     ws_ref_t             ws_in;
     ws_ref_t             ws_out;
+    ws_ref_t             ws_out_streamed;
   } call_t;
 
   typedef enum logic [1:0] {
@@ -257,6 +258,7 @@ package snk_seq_expand_pkg;
     logic                                  unit_weight;
     ws_ref_t                               ws_in;
     ws_ref_t                               ws_out;
+    ws_ref_t                               ws_out_streamed;
     logic                                  has_keyed;
     logic [CountW-1:0]                     first_keyed;
     logic [CountW-1:0]                     last_keyed;

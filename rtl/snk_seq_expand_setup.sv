@@ -346,6 +346,7 @@ module snk_seq_expand_setup
             cfg.weight_rot_stride <= call.weight_stride;
             cfg.ws_in <= call.ws_in;
             cfg.ws_out <= call.ws_out;
+            cfg.ws_out_streamed <= call.ws_out_streamed;
             count <= '0;
             dir_phase <= call.dir_base[1:0];
             read_addr <= (keydir_addr + (AxiAddrW'(call.dir_base) << 4)) & ~AxiAddrW'(63);
@@ -366,6 +367,7 @@ module snk_seq_expand_setup
           cfg.unit_weight <= 1'b0;
           cfg.ws_in <= '0;
           cfg.ws_out <= '0;
+          cfg.ws_out_streamed <= '0;
           dir_phase <= '0;
 
           cfg.ct_in_addr <= ct_in_addr;

@@ -28,8 +28,9 @@ module snk_seq_layer
     // Workspace bytes that the layer's own extents take
     output logic [AxiAddrW-1:0] ws_used,
 
-    // Current call, stepped by advance
+    // Current call, stepped by advance, and whether it ran streamed
     input  logic       advance,
+    input  logic       call_streamed,
     output call_kind_e kind,
     output call_t      call,
     output logic       kernel_call,
@@ -277,6 +278,9 @@ module snk_seq_layer
   logic  [        15:0] group;
   logic  [    GeoW-1:0] step;
   logic                 z_select;
+  logic                 sum_select;
+  logic  [ RegionW-1:0] sum_region;
+  logic  [ RegionW-1:0] sum_other;
   logic  [        15:0] dir_base;
   logic  [AxiAddrW-1:0] kernel_out_addr;
   logic  [AxiAddrW-1:0] group_mask_addr;
@@ -302,6 +306,12 @@ module snk_seq_layer
     return value;
   endfunction
 
+  // The channel-sum extent has two regions, and sum_select names the one of
+  // its current value. A streamed sum in place stores under the other one, so
+  // its loads of limb j + 1 wait only for the stores of the call before.
+  assign sum_region = sum_select ? RegWsSumNext : RegWsSum;
+  assign sum_other  = sum_select ? RegWsSum : RegWsSumNext;
+
   always_comb begin
     call = '0;
     kind = CallRotSum;
@@ -324,6 +334,7 @@ module snk_seq_layer
         call.weight_addr = weight_addr;
         call.weight_stride = weight_stride;
         call.ws_out = ws_ref(RegWsKernel, 1'b0);
+        call.ws_out_streamed = call.ws_out;
       end
 
       // The kernel outputs share one region, which dies at the last group
@@ -333,8 +344,9 @@ module snk_seq_layer
         call.rescale = last_step;
         call.ct_in_addr = (step == '0) ? kernel_out_addr : sum_addr;
         call.ct_out_addr = sum_addr;
-        call.ws_in = (step == '0) ? ws_ref(RegWsKernel, last_group) : ws_ref(RegWsSum, 1'b1);
-        call.ws_out = ws_ref(RegWsSum, 1'b0);
+        call.ws_in = (step == '0) ? ws_ref(RegWsKernel, last_group) : ws_ref(sum_region, 1'b1);
+        call.ws_out = ws_ref(sum_region, 1'b0);
+        call.ws_out_streamed = (step == '0) ? call.ws_out : ws_ref(sum_other, 1'b0);
       end
 
       WkRescale: begin
@@ -344,7 +356,8 @@ module snk_seq_layer
         call.ct_in_addr = kernel_out_addr;
         call.ct_out_addr = sum_addr;
         call.ws_in = ws_ref(RegWsKernel, last_group);
-        call.ws_out = ws_ref(RegWsSum, 1'b0);
+        call.ws_out = ws_ref(sum_region, 1'b0);
+        call.ws_out_streamed = call.ws_out;
       end
 
       WkPlace: begin
@@ -356,9 +369,10 @@ module snk_seq_layer
         call.ct_out_addr = (group == '0) ? z_addr[z_select] : placed_addr;
         call.weight_addr = group_mask_addr;
         call.weight_stride = mask_stride;
-        call.ws_in = ws_ref(RegWsSum, 1'b1);
+        call.ws_in = ws_ref(sum_region, 1'b1);
         call.ws_out = (group == '0) ? ws_ref(RegWsLayer + RegionW'(z_select), 1'b0) :
             ws_ref(RegWsPlaced, 1'b0);
+        call.ws_out_streamed = call.ws_out;
       end
 
       // The add takes z as input, the placement as weight, and writes the other z
@@ -381,6 +395,7 @@ module snk_seq_layer
         call.ct_out_addr = last_step ? ct_out_addr : z_addr[!z_select];
         call.ws_in = ws_ref(RegWsLayer + RegionW'(z_select), 1'b1);
         call.ws_out = last_step ? '0 : ws_ref(RegWsLayer + RegionW'(!z_select), 1'b0);
+        call.ws_out_streamed = call.ws_out;
       end
 
       WkFinal: begin
@@ -404,6 +419,7 @@ module snk_seq_layer
       group <= '0;
       step <= '0;
       z_select <= 1'b0;
+      sum_select <= 1'b0;
       dir_base <= '0;
       kernel_out_addr <= '0;
       group_mask_addr <= '0;
@@ -412,6 +428,7 @@ module snk_seq_layer
       group <= '0;
       step <= '0;
       z_select <= 1'b0;
+      sum_select <= 1'b0;
       dir_base <= '0;
       kernel_out_addr <= ws_addr;
       group_mask_addr <= mask_addr;
@@ -427,6 +444,9 @@ module snk_seq_layer
 
         WkSum: begin
           step <= step + 1'b1;
+          if (step != '0 && call_streamed) begin
+            sum_select <= !sum_select;
+          end
           if (last_step) begin
             step <= '0;
             walk <= WkPlace;
