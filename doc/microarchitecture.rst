@@ -301,10 +301,7 @@ Streamed placement
 The streamed placement is a third way to place a call. The plan walks it
 after the other two, and a streamed call runs in a sub-expander of its own
 (``snk_ks_stream`` with its micro-op builder ``snk_ks_stream_uop``), so the
-resident and spilled calls keep their micro-ops. One part of the design
-below is not built yet. The limb loop makes the digits of a position after
-the rotations of the position before, in one buffer, even where the plan has
-room for the second buffer.
+resident and spilled calls keep their micro-ops.
 
 The resident and spilled placements keep c0, c1 and a key ring of whole limbs
 in the scratchpad. At N = 2^16 the full build has 32 slots, so a call fits

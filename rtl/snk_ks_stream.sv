@@ -51,6 +51,11 @@ module snk_ks_stream
   logic          [  CountW-1:0] run_first;
   logic          [  CountW-1:0] own_digit;
   logic          [  CountW-1:0] own_offset;
+  logic          [  CountW-1:0] digit_position;
+  logic          [  CountW-1:0] digit_own;
+  logic          [  CountW-1:0] digit_own_offset;
+  logic                         position_count;
+  logic                         passes_done;
   logic          [AxiAddrW-1:0] key_limb_offset;
   logic          [AxiAddrW-1:0] weight_limb_offset;
   logic          [AxiAddrW-1:0] input_limb_offset;
@@ -92,6 +97,10 @@ module snk_ks_stream
   assign loop.position = position;
   assign loop.run_first = run_first;
   assign loop.own_digit = own_digit;
+  assign loop.digit_position = digit_position;
+  assign loop.digit_own = digit_own;
+  assign loop.position_count = position_count;
+  assign loop.passes_done = passes_done;
   assign loop.rotation = rotation;
   assign loop.block = block;
   assign loop.set = set;
@@ -129,7 +138,9 @@ module snk_ks_stream
   logic keyed;
   logic last_acc;
   logic entering_q;
-  logic next_needs_digits;
+  logic lookahead;
+  logic next_digits;
+  logic next_special;
   logic [LogNW+3:0] num_blocks;
 
   assign special = flags.special;
@@ -151,7 +162,9 @@ module snk_ks_stream
   assign keyed = flags.keyed;
   assign last_acc = flags.last_acc;
   assign entering_q = flags.entering_q;
-  assign next_needs_digits = flags.next_needs_digits;
+  assign lookahead = flags.lookahead;
+  assign next_digits = flags.next_digits;
+  assign next_special = flags.next_special;
   assign num_blocks = flags.num_blocks;
 
   assign dir_read = (state == StRotFetch);
@@ -192,6 +205,11 @@ module snk_ks_stream
       run_first <= '0;
       own_digit <= '0;
       own_offset <= '0;
+      digit_position <= '0;
+      digit_own <= '0;
+      digit_own_offset <= '0;
+      position_count <= 1'b0;
+      passes_done <= 1'b0;
       key_limb_offset <= '0;
       weight_limb_offset <= '0;
       input_limb_offset <= '0;
@@ -320,6 +338,10 @@ module snk_ks_stream
           group_rot_offset <= addr_times(cfg.weight_rot_stride, group_first);
           own_digit <= '0;
           own_offset <= '0;
+          digit_own <= '0;
+          digit_own_offset <= '0;
+          digit_position <= group_keyed ? '0 : cfg.num_special;
+          passes_done <= 1'b0;
           run_first <= '0;
           digit <= '0;
           index <= '0;
@@ -352,6 +374,17 @@ module snk_ks_stream
               state <= special ? StRotFetch : StInputs;
               rotation <= cfg.after ? group_first : '0;
               block <= '0;
+              if (lookahead) begin
+                state <= StDigit;
+                digit_position <= digit_position + 1'b1;
+                if (digit_position >= cfg.num_special) begin
+                  digit_own_offset <= digit_own_offset + 1'b1;
+                  if (digit_own_offset == cfg.alpha - 1'b1) begin
+                    digit_own_offset <= '0;
+                    digit_own <= digit_own + 1'b1;
+                  end
+                end
+              end
             end
           end else if (fire) begin
             case (step)
@@ -391,6 +424,7 @@ module snk_ks_stream
         end
 
         StPass: begin
+          passes_done <= 1'b1;
           if (acc_plain || (fire && step != 3'd0 && target == run_count - 1'b1)) begin
             step   <= '0;
             target <= '0;
@@ -665,7 +699,21 @@ module snk_ks_stream
               input_limb_offset <= input_limb_offset + cfg.limb_bytes;
             end
           end
-          state <= next_needs_digits ? StDigit : StInputs;
+          position_count <= !position_count;
+          rotation <= cfg.after ? group_first : '0;
+          block <= '0;
+          state <= next_special ? StRotFetch : StInputs;
+          if (next_digits) begin
+            state <= StDigit;
+            digit_position <= digit_position + 1'b1;
+            if (digit_position >= cfg.num_special) begin
+              digit_own_offset <= digit_own_offset + 1'b1;
+              if (digit_own_offset == cfg.alpha - 1'b1) begin
+                digit_own_offset <= '0;
+                digit_own <= digit_own + 1'b1;
+              end
+            end
+          end
           if (last_position) begin
             group <= group + 1'b1;
             group_first <= group_first + cfg.group_size;

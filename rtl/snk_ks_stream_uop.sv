@@ -49,6 +49,11 @@ module snk_ks_stream_uop
   logic [AxiAddrW-1:0] load_addr;
   logic [AxiAddrW-1:0] input_limb_offset;
 
+  logic [CountW-1:0] digit_position;
+  logic [CountW-1:0] digit_own;
+  logic position_count;
+  logic passes_done;
+
   assign state = loop.state;
   assign index = loop.index;
   assign digit = loop.digit;
@@ -65,6 +70,10 @@ module snk_ks_stream_uop
   assign position = loop.position;
   assign run_first = loop.run_first;
   assign own_digit = loop.own_digit;
+  assign digit_position = loop.digit_position;
+  assign digit_own = loop.digit_own;
+  assign position_count = loop.position_count;
+  assign passes_done = loop.passes_done;
   assign rotation = loop.rotation;
   assign block = loop.block;
   assign set = loop.set;
@@ -141,40 +150,61 @@ module snk_ks_stream_uop
       cfg.down_targets;
   assign final_run = (run_first + cfg.down_targets >= cfg.num_q);
 
-  // Digit being made
+  // Digit being made, for the position digit_position. With the second buffer
+  // the digits of the next position are made before this one's rotations, and
+  // the buffers alternate with a count of positions that runs across groups.
+  logic                 buffer;
+  logic                 digit_buffer;
+  logic                 digit_special;
+  logic [   CountW-1:0] digit_limb;
+  logic [PrimeIdxW-1:0] digit_prime;
+  logic                 digit_next_needs;
+  logic                 rotation_owned;
+
+  assign buffer = cfg.second_buffer && position_count;
+  assign digit_buffer = cfg.second_buffer && (position_count ^ (digit_position != position));
+  assign digit_special = (digit_position < cfg.num_special);
+  assign digit_limb = digit_special ? digit_position : digit_position - cfg.num_special;
+  assign digit_prime = digit_special ? PrimeIdxW'(cfg.num_q_top + digit_position) :
+      PrimeIdxW'(digit_limb);
+  assign digit_next_needs = group_keyed && (digit_position + 1'b1 < total) &&
+      (digit_position + 1'b1 < cfg.num_special || cfg.digits != CountW'(1));
+  assign rotation_owned = !special && (digit == own_digit);
   logic [CountW-1:0] digit_size;
   logic [CountW-1:0] digit_first;
   logic [CountW-1:0] digit_group;
   logic              digit_owned;
 
-  assign digit_owned = !special && (digit == own_digit);
+  assign digit_owned = !digit_special && (digit == digit_own);
   assign digit_size  = (digit == cfg.digits - 1'b1) ? cfg.last_digit : cfg.alpha;
   assign digit_first = CountW'(digit * cfg.alpha);
   always_comb begin
-    if (special) begin
-      digit_group = cfg.num_q - digit_size + position;
-    end else if (limb < digit_first) begin
-      digit_group = limb;
+    if (digit_special) begin
+      digit_group = cfg.num_q - digit_size + digit_position;
+    end else if (digit_limb < digit_first) begin
+      digit_group = digit_limb;
     end else begin
-      digit_group = limb - digit_size;
+      digit_group = digit_limb - digit_size;
     end
   end
-  assign last_unowned_digit = (own_digit == cfg.digits - 1'b1) ? cfg.digits - CountW'(2) :
+  assign last_unowned_digit = (digit_own == cfg.digits - 1'b1) ? cfg.digits - CountW'(2) :
       cfg.digits - 1'b1;
   assign digit_last_conversion = (cfg.digits == CountW'(1)) ?
-      (position == cfg.num_special - 1'b1) :
-      (last_position && digit == last_unowned_digit);
+      (digit_position == cfg.num_special - 1'b1) :
+      (digit_position == total - 1'b1 && digit == last_unowned_digit);
 
   // The conversion tables die at the last read of the last keyed group. When
-  // that group also makes the digits and the final run is longer than one
-  // limb, a ModUp conversion of the last limb comes after the final pass.
+  // that group also makes the digits, the ModUp conversions of the last limb
+  // can come after the final pass: with one buffer when the final run is longer
+  // than one limb, and with two when it is longer than two.
   logic table_last_moddown;
   logic table_last_modup;
 
   assign table_last_modup = make_digits && (group == last_keyed_group) &&
-      cfg.digits != CountW'(1) && (run_first + cfg.down_targets != limb);
+      cfg.digits != CountW'(1) && passes_done && final_run;
   assign table_last_moddown = (group == last_keyed_group) && !(make_digits &&
-      cfg.digits != CountW'(1) && cfg.num_q - run_first > CountW'(1));
+      cfg.digits != CountW'(1) && cfg.num_q - run_first > (cfg.second_buffer ? CountW'(2) :
+      CountW'(1)));
 
   // Rotation range and block loop
   logic [ LogNW+3:0] num_blocks;
@@ -232,6 +262,7 @@ module snk_ks_stream_uop
   operand_t             partial_up;
   operand_t             partial_down;
   operand_t             digit_operand;
+  operand_t             digit_write;
   operand_t             c0_operand;
   operand_t             c1_operand;
   operand_t             acc_operand;
@@ -270,16 +301,27 @@ module snk_ks_stream_uop
   );
   assign c0_operand = operand(RegC0, base_row[PoolC0], 1'b0);
   assign c1_operand = cfg.has_keyed ? operand(
-      RegDigit + RegionW'(own_digit),
+      RegDigit + RegionW'({buffer, own_digit[1:0]}),
       slot_row(
-          base_row[PoolDigit], log_rows, SlotW'(own_digit)
+          base_row[PoolDigit], log_rows, SlotW'(buffer) * SlotW'(cfg.digits) + SlotW'(own_digit)
       ),
       1'b0
   ) : operand(
       RegC1, base_row[PoolC1], 1'b0
   );
   assign digit_operand = operand(
-      RegDigit + RegionW'(digit), slot_row(base_row[PoolDigit], log_rows, SlotW'(digit)), 1'b0
+      RegDigit + RegionW'({buffer, digit[1:0]}),
+      slot_row(
+          base_row[PoolDigit], log_rows, SlotW'(buffer) * SlotW'(cfg.digits) + SlotW'(digit)
+      ),
+      1'b0
+  );
+  assign digit_write = operand(
+      RegDigit + RegionW'({digit_buffer, digit[1:0]}),
+      slot_row(
+          base_row[PoolDigit], log_rows, SlotW'(digit_buffer) * SlotW'(cfg.digits) + SlotW'(digit)
+      ),
+      1'b0
   );
   assign acc_operand = operand(
       RegAccQ + RegionW'(poly),
@@ -335,10 +377,11 @@ module snk_ks_stream_uop
       WsLimbW'(state == StPass ? index : position);
   assign out_limb = (WsLimbW'(output_index) * 2 + WsLimbW'(poly)) * WsLimbW'(cfg.num_q) +
       WsLimbW'(limb);
-  assign parked_limb = special ? WsLimbW'(position) * WsLimbW'(cfg.digits) + WsLimbW'(digit) :
+  assign parked_limb = digit_special ?
+      WsLimbW'(digit_position) * WsLimbW'(cfg.digits) + WsLimbW'(digit) :
       WsLimbW'(cfg.num_special) * WsLimbW'(cfg.digits) +
-      WsLimbW'(limb) * WsLimbW'(cfg.digits - 1'b1) +
-      WsLimbW'(digit > own_digit ? CountW'(digit - 1'b1) : digit);
+      WsLimbW'(digit_limb) * WsLimbW'(cfg.digits - 1'b1) +
+      WsLimbW'(digit > digit_own ? CountW'(digit - 1'b1) : digit);
   assign out_addr = cfg.ct_out_addr + AxiAddrW'(HeaderBytes) + addr_times(
       cfg.out_stride, output_index
   ) + (poly ? cfg.out_poly_bytes : '0) + input_limb_offset;
@@ -458,12 +501,14 @@ module snk_ks_stream_uop
       // transform, or the parked limb in a later group
       StDigit: begin
         emit_valid = !digit_owned;
+        emit.uop.prime = digit_prime;
+        emit.idx = digit_prime;
         if (!make_digits) begin
           emit.uop.unit = UNIT_DMA_RD;
           emit.uop.op = DmaOpLoad;
           emit.uop.src[0] = operand(RegWsDigit, base_row[PoolC0],
                                     digit_last_conversion && group == last_keyed_group);
-          emit.uop.dst[0] = digit_operand;
+          emit.uop.dst[0] = digit_write;
           emit.uop.mem_addr = spill_limb_addr(cfg.ws_digit_addr, cfg.log_n, parked_limb);
         end else begin
           case (step)
@@ -500,13 +545,13 @@ module snk_ks_stream_uop
               emit.uop.op = NttOpForward;
               emit.uop.src[0] = partial_up;
               emit.uop.src[0].last_read = 1'b1;
-              emit.uop.dst[0] = digit_operand;
+              emit.uop.dst[0] = digit_write;
               emit.uop.dst[1] = scratch_operand;
             end
             default: begin
               emit.uop.unit = UNIT_DMA_WR;
               emit.uop.op = DmaOpStore;
-              emit.uop.src[0] = digit_operand;
+              emit.uop.src[0] = digit_write;
               emit.uop.dst[0] = operand(RegWsDigit, base_row[PoolC0], 1'b0);
               emit.uop.mem_addr = spill_limb_addr(cfg.ws_digit_addr, cfg.log_n, parked_limb);
             end
@@ -594,7 +639,7 @@ module snk_ks_stream_uop
         emit.uop.op = chain_add ? LOP_MAC : LOP_MUL;
         emit.uop.galois = galois;
         emit.uop.src[0] = digit_operand;
-        emit.uop.src[0].last_read = last_block && poly && (digit_owned ? last_rotation :
+        emit.uop.src[0].last_read = last_block && poly && (rotation_owned ? last_rotation :
             rotation == group_last_keyed);
         emit.uop.src[1] = key_entry;
         if (chain_add) begin
@@ -790,12 +835,9 @@ module snk_ks_stream_uop
   end
 
   // Position after the current one in the group's walk
-  logic next_needs_digits;
   logic entering_q;
 
   assign entering_q = (position + 1'b1 == cfg.num_special);
-  assign next_needs_digits = group_keyed &&
-      !(cfg.digits == CountW'(1) && position + 1'b1 >= cfg.num_special);
 
   // Predicates for the loop control
   assign flags.special = special;
@@ -817,7 +859,9 @@ module snk_ks_stream_uop
   assign flags.keyed = keyed;
   assign flags.last_acc = last_acc;
   assign flags.entering_q = entering_q;
-  assign flags.next_needs_digits = next_needs_digits;
+  assign flags.lookahead = cfg.second_buffer && (digit_position == position) && digit_next_needs;
+  assign flags.next_digits = digit_next_needs && (!cfg.second_buffer || digit_position != position);
+  assign flags.next_special = (position + 1'b1 < cfg.num_special);
   assign flags.num_blocks = num_blocks;
 
 endmodule
