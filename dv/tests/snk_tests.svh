@@ -35,6 +35,7 @@
 `include "test_meet.svh"
 `include "test_conv_calls.svh"
 `include "test_outcomes.svh"
+`include "test_spill.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -91,6 +92,8 @@
       "record_irq": test_record_irq();
       "sleep_compute": test_sleep_compute();
       "context_refill": test_context_refill();
+      "spill_outputs": test_spill_outputs();
+      "spill_special": test_spill_special();
       default: fail("tb", $sformatf("no test named %s", name));
     endcase
   endtask
