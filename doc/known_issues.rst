@@ -93,10 +93,11 @@ Targets
        violation, no negative slack at WC and BC, and every routed netlist
        proved equal to its RTL (``make pnr``). The sequencer is laid out and
        proved as its expander and dispatcher, from reset, and the two join at
-       WC with 339.2 ps to spare without the wire between them. snk_spad, on
-       its own macro placement, closes with 75.7 ps of setup at WC and
-       21.2 ps of hold at BC. The least setup slack at WC is 49.2 ps
-       (snk_bconv).
+       WC with 88.0 ps to spare without the wire between them. snk_spad, on
+       its own macro placement, closes with 59.6 ps of setup at WC and
+       25.6 ps of hold at BC. The least setup slack at WC is 32.7 ps
+       (snk_seq_expand, commit 7202818) and the least hold slack at BC
+       24.1 ps (snk_dma, commit 6b9973c).
    * - Coverage
      - 90% of lines and branches
      - Met. ``make coverage`` on commit fe656e9 gives 99.5% of lines (4,382
