@@ -88,26 +88,22 @@ and the NTT unit) shows a miss of several nanoseconds there that is not a
 logic depth. CPU time and peak memory are those of synthesis alone, as its log
 gives them, with two threads on the shared build machine.
 
-snk_cmd, snk_seq and snk_dma were synthesized from commit 496593c, which
-holds their changes for a transfer error that comes before an abort.
-snk_spad_port and snk_spad_xbar were synthesized from commit b4464fc, whose
-scratchpad sources are those of the current commit, and snk_spad_bank from
-503310e. The other rows were synthesized from the RTL of commit 85c30ef
-(snk_spad_arb from ee6722a). Synthesis at commit 503310e gave the same
-netlists for those rows, byte for byte, and so does synthesis of
-snk_spad_bank and snk_spad_arb at commit b4464fc, which changed only the port
-queue and the launch registers. The sources of snk_ntt, snk_lanes, snk_auto,
-snk_bconv and snk_pwr have not changed since commit 85c30ef.
+Every row was synthesized from the RTL of commit 7202818, the RTL of this
+release, with that commit's constraints and scripts, by the targets of ``make
+synth`` run two at a time on two cores of the shared build machine. They took
+52 minutes of wall time in all. The rows of snk_cmd, snk_pwr and
+snk_spad_bank came out with the same cells and slacks as at their earlier
+commits. The other units' sources, or the package that they all import, have
+changed since. In the full build the package's scratchpad row fields grew
+from 16 to 18 bits, so that they cover the scratchpad at the narrowest lane
+count, and every unit that carries a scratchpad row address was built again.
 
 The crossbar part's timing step reads the netlist and both of the bank's
-timing models, and its STA figures took 1,531 s of CPU time, 27 minutes of
-wall time and 12.2 GB on commit f782bf2, whose scratchpad sources are those
-of b4464fc. A first run on the same netlist was ended from outside after
-767 s of CPU time, still in its first slack computation, to free memory for
-a layout's proof. The timer's time grows much faster than the number of
-input ports that carry an input delay, and the part has 18,854 port bits.
-Only the synthesis report of the part's paths was cut short, to free memory
-for the timing step.
+timing models. It ran twice on the netlist of commit 7202818, with the same
+figures. Each run took 11.6 GB and 14 to 16 minutes of wall time, and the
+second, timed on its own, 937 s of CPU time. The timer's time grows much
+faster than the number of input ports that carry an input delay, and the part
+has 18,854 port bits.
 
 .. list-table:: Full build, pre-layout (ps)
    :header-rows: 1
@@ -124,7 +120,7 @@ for the timing step.
      - CPU time (s)
      - Peak memory (MB)
    * - snk_cmd
-     - 496593c
+     - 7202818
      - 40,980
      - 0
      - 24
@@ -132,32 +128,32 @@ for the timing step.
      - -34.7
      - 758.3
      - -33.6
-     - 8.9
+     - 9.4
      - 285
    * - snk_seq
-     - 496593c
-     - 330,629
+     - 7202818
+     - 326,546
      - 16
-     - 94
-     - 177.4
+     - 25
+     - 164.9
      - -80.0
-     - 856.8
+     - 854.8
      - -80.0
-     - 188
-     - 1,730
+     - 116
+     - 1,814
    * - snk_dma
-     - 496593c
-     - 144,226
+     - 7202818
+     - 148,880
      - 0
-     - 3
-     - 192.3
-     - -24.2
-     - 706.5
-     - -29.0
-     - 42
-     - 782
+     - 12
+     - 218.6
+     - -25.8
+     - 759.2
+     - -29.9
+     - 37
+     - 853
    * - snk_spad_bank
-     - 503310e
+     - 7202818
      - 21,202
      - 20
      - 220
@@ -165,87 +161,87 @@ for the timing step.
      - -27.1
      - 926.1
      - -39.6
-     - 9.7
-     - 270
+     - 7.7
+     - 268
    * - snk_spad_port
-     - b4464fc
-     - 16,832
+     - 7202818
+     - 16,835
      - 0
      - 414
-     - 610.0
+     - 636.2
      - -25.0
      - 828.2
      - -29.8
-     - 3.8
-     - 171
+     - 3.7
+     - 139
    * - snk_spad_arb
-     - ee6722a
-     - 2,459
+     - 7202818
+     - 2,488
      - 0
      - 8
-     - 163.4
+     - 164.0
      - -26.7
-     - 512.5
+     - 500.8
      - -30.5
-     - 3.8
-     - 83
+     - 3.9
+     - 88
    * - snk_spad_xbar
-     - b4464fc
-     - 673,320
+     - 7202818
+     - 674,274
      - 0
-     - 94
+     - 109
      - 117.7
-     - -19.3
-     - 647.4
-     - -27.7
-     - 685
-     - 7,561
+     - -27.1
+     - 827.2
+     - -30.5
+     - 632
+     - 6,856
    * - snk_ntt
-     - 85c30ef
-     - 657,136
+     - 7202818
+     - 655,235
      - 168
-     - 79
-     - -2,578.2
+     - 12
+     - -2,686.1
      - -19.8
-     - 64.4
-     - -42.4
-     - 368
-     - 3,402
+     - 48.9
+     - -40.6
+     - 331
+     - 3,428
    * - snk_lanes
-     - 85c30ef
-     - 592,837
+     - 7202818
+     - 592,990
      - 168
-     - 31
-     - -2,772.0
-     - -19.3
-     - 177.2
+     - 2
+     - -2,813.6
+     - -20.4
+     - 156.4
      - -39.6
-     - 316
-     - 2,965
+     - 232
+     - 3,079
    * - snk_auto
-     - 85c30ef
-     - 77,129
+     - 7202818
+     - 78,157
      - 0
-     - 534
+     - 612
      - 815.1
      - -46.0
      - 827.2
      - -39.2
-     - 39
-     - 521
+     - 29
+     - 513
    * - snk_bconv
-     - 85c30ef
-     - 568,811
+     - 7202818
+     - 571,804
      - 168
-     - 17
-     - -2,818.2
-     - -19.3
-     - 149.4
-     - -47.0
-     - 320
-     - 2,695
+     - -2
+     - -2,771.7
+     - -27.0
+     - 177.6
+     - -46.8
+     - 297
+     - 2,722
    * - snk_pwr
-     - 85c30ef
+     - 7202818
      - 490
      - 0
      - 504
@@ -253,20 +249,36 @@ for the timing step.
      - -38.2
      - 732.3
      - -35.2
-     - 0.4
+     - 0.3
      - 80
 
-Every unit and part meets 450 MHz at the slow corner by the estimate, and
-the crossbar part by its STA too, with 117.7 ps at WC. The NTT
-unit, the lanes and the converter came out cell for cell as at their last
-RTL changes (commits 7f1ee2b and a526101), with the same figures. The
-sequencer has grown from 139,145 cells at commit e65341b to 330,629, because
-the dispatcher's queues are now 32 deep. The mover's
-margin fell from 26 ps at commit 503310e to 3 ps at commit 496593c on the
-same kind of path, from its write buffer's control registers to
-``m_axi_wdata``. Its two new error registers are not on it. The margins of the
-datapath units are small because synthesis trades any spare time for area, and
-it reports that a build for speed would leave some 600 ps in each of them.
+Every unit and part but the converter meets 450 MHz at the slow corner by the
+estimate, and the crossbar part by its STA too, with 117.7 ps at WC. The
+converter misses by 2 ps. Its latest path is of the same kind as at commit
+85c30ef, where it had 17 ps to spare, and runs from the table coefficient
+``x2_coeff[20]`` to ``g_lane[15].g_follow.u_modmul.s1_hi[53]``. The
+converter's own RTL has not changed since that commit, but synthesis draws the
+cells anew after any change of its input text, here the wider row fields, and
+a latest path can then move by tens of picoseconds either way. The NTT unit
+fell from 79 to 12 ps and the lanes from 31 to 2 ps in the same way. The
+margins of the datapath units are small because synthesis trades any spare
+time for area.
+
+A build of the converter for speed (``SYNTH_GOAL=speed`` on its target) meets
+the clock easily, at a period of 1,377 ps, but takes 858,574 cells and 27%
+more area (128,114 against 100,893), for a miss of 0.1% that lies well inside
+the 3% by which synthesis says a layout parts from its estimate. It is not
+kept. Synthesis at a higher effort kept its default netlist, byte for byte,
+and the best of four builds from other seeds still missed by under 1 ps.
+
+The sequencer came to 326,546 cells with 25 ps to spare, on a path in the
+expander from the layer setup (``u_expand.u_setup.cfg[327]``) to
+``u_expand.u_ks.weight_limb_offset[36]``. The mover drives its write data,
+strobes, last and read ready from registers now, so the path to
+``m_axi_wdata`` that left it 3 ps at commit 496593c is gone. Its latest path
+runs from the unpacker's fill count (``u_unpack.fill[11]``) to the output
+``pwr.mem_active``, with 12 ps to spare.
+
 Earlier, at commit e65341b, the NTT unit missed by 163 ps, the lanes by 245 ps
 and the converter by 186 ps. The multiplier's final subtractions and the
 converter's p - t sum have since been split at bit 18, so that no carry chain
@@ -274,28 +286,28 @@ after the quotient estimate is longer than about 20 bits, and the NTT unit
 registers its decoded pass and rebalances the butterfly stages.
 
 The latest paths of the three large datapath units start at a register whose
-value every lane shares (a mode bit of the butterflies, mu, or the converter's
-table coefficient). Synthesis merges the per-lane copies of such a register
-into one, so the path crosses a buffer tree to all 64 lanes (32 butterflies in
-the NTT unit) before it enters a multiplier.
+value every lane shares (mu in the NTT unit, the prime q in the lanes, or the
+converter's table coefficient). Synthesis merges the per-lane copies of such a
+register into one, so the path crosses a buffer tree to all 64 lanes (32
+butterflies in the NTT unit) before it enters a multiplier.
 
-.. list-table::
+.. list-table:: Latest paths by the estimate, ``make synth`` on commit 7202818
    :header-rows: 1
 
    * - Unit
      - Latest path
      - Estimate (ps)
    * - snk_ntt
-     - ``g_butterfly[0].u_butterfly.u_lane_mul.side_pipe[7][1]`` to
-       ``g_butterfly[11].u_butterfly.u_base_mul.s1_lo[53]``
-     - 79
+     - ``g_butterfly[0].u_butterfly.u_base_mul.s2_mu[1]`` to
+       ``g_butterfly[27].u_butterfly.u_lane_mul.s3_lo[54]``
+     - 12
    * - snk_lanes
-     - ``u_datapath.g_lane[0].g_lead.u_modmul.s2_mu[3]`` to
-       ``u_datapath.g_lane[36].g_follow.u_modmul.s3_lo[55]``
-     - 31
+     - ``u_datapath.g_lane[0].g_lead.u_modmul.s4_q[2]`` to
+       ``u_datapath.g_lane[33].g_follow.u_modmul.s5_lo[37]``
+     - 2
    * - snk_bconv
-     - ``x2_coeff[2]`` to ``g_lane[23].g_follow.u_modmul.s1_lo[53]``
-     - 17
+     - ``x2_coeff[20]`` to ``g_lane[15].g_follow.u_modmul.s1_hi[53]``
+     - -2
 
 Full-build scratchpad in parts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -345,12 +357,13 @@ a bank.
 Each corner's model is written by a timer run of its own, with only that
 corner's libraries loaded. With both corners loaded, the BC model came out
 late by a constant on every arc (42 ps on the bank's ``ready``, 197 ps on an
-arbiter path), which would hide a hold miss at BC. A model of the bank takes
-about 7.5 minutes of CPU time. The timer's time grows much faster than the
-number of input ports that carry an input delay. In a test netlist of flops,
-4,000 such ports took 5 s and 8,000 took 31 to 41 s, against 0.6 s with no
-input delay. The bank has 18,699 input ports, nearly all of them the write
-data of the eight launch rows, and the crossbar part has 18,854 port bits.
+arbiter path), which would hide a hold miss at BC. A model of the bank took
+about 4.6 minutes of wall time at each corner on commit 7202818. The timer's
+time grows much faster than the number of input ports that carry an input
+delay. In a test netlist of flops, 4,000 such ports took 5 s and 8,000 took 31
+to 41 s, against 0.6 s with no input delay. The bank has 18,699 input ports,
+nearly all of them the write data of the eight launch rows, and the crossbar
+part has 18,854 port bits.
 
 On the RTL of commit ee6722a the crossbar part held the write crossbar,
 which ORed the four writers into an array indexed by target, one writer and
