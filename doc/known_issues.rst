@@ -75,10 +75,21 @@ Targets
        the target's wall-clock limit of four hours before its job finished.
    * - Core clock, 450 MHz on ASAP7
      - no negative slack
-     - Met by the synthesis estimate for every unit of the full build and
-       every part of the scratchpad (``make synth``, figures and commits in
-       the implementation document). The full build is not laid out. With
-       the grant and the bank's ready registered, the write data picked in
+     - Missed by the converter (snk_bconv) by 2 ps of the synthesis
+       estimate on commit 7202818, from the table coefficient ``x2_coeff``
+       to the first stage of a lane's multiplier, and met by every other
+       unit and part of the full build (``make synth``, figures in the
+       implementation document). The converter's RTL has not changed since
+       commit 85c30ef, which met by 17 ps, but the package's row fields
+       grew and synthesis built another netlist. Two attempts without an RTL
+       change did not close it at an acceptable cost. A build for speed
+       meets with 845 ps to spare but takes 50% more cells and 27% more
+       area, and a higher synthesis effort gave the same netlist. The best
+       of four builds from other seeds missed by under 1 ps. The fix
+       belongs in the RTL, for example a copy of ``x2_coeff`` for each group
+       of lanes, so that the shared register no longer drives all 64 lanes
+       through one buffer tree. The full build is not laid out. With the
+       grant and the bank's ready registered, the write data picked in
        each bank and the port queues popped by pointer, the grant path's four
        segments fit on a full-size floorplan by the wire estimate (``make
        synth-spad-join``): 841 ps from a port queue to a launch register,
@@ -236,14 +247,14 @@ Weaknesses
   the build machine, which runs out of memory, so it is synthesized in parts
   (bank, port, arbiter, and the crossbar with the banks as black boxes).
 * The timing step of ``make synth`` for the scratchpad's crossbar part needs
-  12.2 GB and about 25 minutes of CPU time, because the timer's time grows
-  much faster than the number of input ports that carry an input delay, and
-  the part has 18,854 port bits. For the same reason the bank's timing model
-  takes about 7.5 minutes of CPU time for each corner.
-* The mover meets the clock in the full build by 3 ps of the synthesis
-  estimate at commit 496593c, on a path from its write buffer to
-  ``m_axi_wdata``. The full build is not laid out, so that margin is not
-  confirmed by a layout.
+  11.6 GB and about 16 minutes (937 s) of CPU time, because the timer's
+  time grows much faster than the number of input ports that carry an input
+  delay, and the part has 18,854 port bits. For the same reason the bank's timing model
+  takes about 4.6 minutes of wall time for each corner.
+* Some full-build margins are thin by the synthesis estimate at commit
+  7202818: the lanes 2 ps, and the NTT unit and the mover 12 ps (the mover
+  from ``u_unpack.fill`` to ``pwr.mem_active``). The full build is not laid
+  out, so these are not confirmed by a layout.
 * The random test (rows top-random-s* and top-red-random-s*) draws jobs at
   N = 2^12 only, to keep each row to a few minutes. Its draw is weighted by
   the model's own CAPACITY prediction, so four in five jobs that the model
