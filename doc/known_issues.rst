@@ -61,18 +61,13 @@ Targets
        the arrays now sleep three cycles after the request).
    * - Accuracy
      - 2^-20 mean, 2^-16 maximum
-     - Met by ``make accuracy`` at commit ee6722a: 2^-24.17 mean and
-       2^-21.72 maximum against NumPy, in a run of 45,003,531 cycles with
-       read data on 48.4% of them, which took 153 minutes in the simulator on
-       a loaded machine. The RTL changed after that commit in the mover's
-       flush, in where the scratchpad picks its write data and how its port
-       queue pops, and in how a transfer error meets an abort. Of the rows
-       of ``make test`` run by ``.ci/run`` on commits 85a686d and fe656e9,
-       84 gave the same records and cycles, and the six that differ inject bus
-       errors. Twelve top-level rows had given the same records and cycles on
-       ee6722a and 503310e, whose RTL is that of 85a686d. A run of ``make
-       accuracy`` on commit b4464fc, on a core shared with synthesis, reached
-       the target's wall-clock limit of four hours before its job finished.
+     - Met by ``make accuracy`` at commit 6233cad, whose RTL is the
+       current one: 2^-24.17 mean and 2^-21.72 maximum against NumPy, in a
+       run of 45,008,826 cycles with read data on 48.4% of them, which took
+       152 minutes in the simulator on one core of a loaded machine. Its
+       make process was ended by a signal from another job after 89 minutes,
+       the simulation ran on to its end, and the target's last step was run
+       by hand on its dump.
    * - Core clock, 450 MHz on ASAP7
      - no negative slack
      - Missed by the converter (snk_bconv) by 2 ps of the synthesis
