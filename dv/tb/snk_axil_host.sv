@@ -66,136 +66,183 @@ module snk_axil_host
     random_source = new(value ^ 32'h2545_f491);
   endfunction
 
-  // Register map from the software header
+  // Every access runs in one method of this class. A module task or function is copied into
+  // each of its callers by Verilator, which made the host's tasks, called a few hundred times
+  // by the tests, about a fifth of the top-level builds' C++.
+  class snk_axil_access;
+
+    // Register map from the software header
+    function int unsigned offset(input string name);
+      int value = snk_tb_reg_offset(name);
+      if (value < 0) begin
+        fail("axil_host", $sformatf("register %s is not in the register header", name));
+        return 0;
+      end
+      return value;
+    endfunction
+
+    function int unsigned field(input string name, input int unsigned value);
+      int unsigned shift;
+      int unsigned width;
+      if (snk_tb_reg_field(name, shift, width) < 0) begin
+        fail("axil_host", $sformatf("field %s is not in the register header", name));
+        return 0;
+      end
+      return (value >> shift) & ((width >= 32) ? 32'hffff_ffff : ((32'd1 << width) - 1));
+    endfunction
+
+    function int unsigned field_value(input string name, input int unsigned value);
+      int unsigned shift;
+      int unsigned width;
+      if (snk_tb_reg_field(name, shift, width) < 0) begin
+        fail("axil_host", $sformatf("field %s is not in the register header", name));
+        return 0;
+      end
+      return (value & ((width >= 32) ? 32'hffff_ffff : ((32'd1 << width) - 1))) << shift;
+    endfunction
+
+    task acquire();
+      while (in_use) @(posedge clk);
+      in_use = 1;
+    endtask
+
+    // Address and data phases in either order
+    task write_strobe(input int unsigned addr, input int unsigned data, input logic [DATA_W/8-1:0] strobe,
+                      output logic [1:0] resp);
+      int unsigned address_delay = random_source.range(0, max_delay);
+      int unsigned data_delay = random_source.range(0, max_delay);
+      int unsigned ready_delay = ready_hold + random_source.range(0, max_delay);
+      bit ready_first = (ready_hold == 0) && random_source.chance(early_ready);
+
+      acquire();
+      fork
+        begin
+          repeat (address_delay) @(posedge clk);
+          awvalid <= 1'b1;
+          awaddr <= addr[ADDR_W-1:0];
+          awprot <= 3'b000;
+          do @(posedge clk); while (!(awready === 1'b1 && awvalid === 1'b1));
+          awvalid <= 1'b0;
+        end
+        begin
+          repeat (data_delay) @(posedge clk);
+          wvalid <= 1'b1;
+          wdata <= data;
+          wstrb <= strobe;
+          do @(posedge clk); while (!(wready === 1'b1 && wvalid === 1'b1));
+          wvalid <= 1'b0;
+        end
+      join
+
+      bready <= ready_first;
+      forever begin
+        if (bvalid === 1'b1 && bready === 1'b1) break;
+        if (bvalid === 1'b1) begin
+          if (ready_delay == 0) bready <= 1'b1;
+          else ready_delay--;
+        end
+        @(posedge clk);
+      end
+      resp = bresp;
+      bready <= 1'b0;
+      writes++;
+      in_use = 0;
+    endtask
+
+    task read(input int unsigned addr, output int unsigned data, output logic [1:0] resp);
+      int unsigned address_delay = random_source.range(0, max_delay);
+      int unsigned ready_delay = ready_hold + random_source.range(0, max_delay);
+      bit ready_first = (ready_hold == 0) && random_source.chance(early_ready);
+
+      acquire();
+      repeat (address_delay) @(posedge clk);
+      arvalid <= 1'b1;
+      araddr <= addr[ADDR_W-1:0];
+      arprot <= 3'b000;
+      do @(posedge clk); while (!(arready === 1'b1 && arvalid === 1'b1));
+      arvalid <= 1'b0;
+
+      rready <= ready_first;
+      forever begin
+        if (rvalid === 1'b1 && rready === 1'b1) break;
+        if (rvalid === 1'b1) begin
+          if (ready_delay == 0) rready <= 1'b1;
+          else ready_delay--;
+        end
+        @(posedge clk);
+      end
+      data = rdata;
+      resp = rresp;
+      rready <= 1'b0;
+      reads++;
+      in_use = 0;
+    endtask
+
+    // Named register access, OKAY expected
+    task write_reg(input string name, input int unsigned data);
+      logic [1:0] resp;
+      write_strobe(offset(name), data, '1, resp);
+      if (resp !== RespOkay)
+        fail("axil_host", $sformatf("write of %h to %s answered %b", data, name, resp));
+    endtask
+
+    task read_reg(input string name, output int unsigned data);
+      logic [1:0] resp;
+      read(offset(name), data, resp);
+      if (resp !== RespOkay) fail("axil_host", $sformatf("read of %s answered %b", name, resp));
+    endtask
+
+    task expect_reg(input string name, input int unsigned mask, input int unsigned expected);
+      int unsigned data;
+      read_reg(name, data);
+      if ((data & mask) !== (expected & mask))
+        fail("axil_host", $sformatf("%s reads %h, expected %h under mask %h", name, data, expected, mask));
+    endtask
+
+  endclass
+
+  snk_axil_access access = new();
+
+  // The driver's interface: each a single call of the method above
   function automatic int unsigned offset(input string name);
-    int value = snk_tb_reg_offset(name);
-    if (value < 0) begin
-      fail("axil_host", $sformatf("register %s is not in the register header", name));
-      return 0;
-    end
-    return value;
+    return access.offset(name);
   endfunction
 
   function automatic int unsigned field(input string name, input int unsigned value);
-    int unsigned shift;
-    int unsigned width;
-    if (snk_tb_reg_field(name, shift, width) < 0) begin
-      fail("axil_host", $sformatf("field %s is not in the register header", name));
-      return 0;
-    end
-    return (value >> shift) & ((width >= 32) ? 32'hffff_ffff : ((32'd1 << width) - 1));
+    return access.field(name, value);
   endfunction
 
   function automatic int unsigned field_value(input string name, input int unsigned value);
-    int unsigned shift;
-    int unsigned width;
-    if (snk_tb_reg_field(name, shift, width) < 0) begin
-      fail("axil_host", $sformatf("field %s is not in the register header", name));
-      return 0;
-    end
-    return (value & ((width >= 32) ? 32'hffff_ffff : ((32'd1 << width) - 1))) << shift;
+    return access.field_value(name, value);
   endfunction
 
   task automatic acquire();
-    while (in_use) @(posedge clk);
-    in_use = 1;
+    access.acquire();
   endtask
 
   task automatic write(input int unsigned addr, input int unsigned data, output logic [1:0] resp);
-    write_strobe(addr, data, '1, resp);
+    access.write_strobe(addr, data, '1, resp);
   endtask
 
-  // Address and data phases in either order
   task automatic write_strobe(input int unsigned addr, input int unsigned data,
                               input logic [DATA_W/8-1:0] strobe, output logic [1:0] resp);
-    int unsigned address_delay = random_source.range(0, max_delay);
-    int unsigned data_delay = random_source.range(0, max_delay);
-    int unsigned ready_delay = ready_hold + random_source.range(0, max_delay);
-    bit ready_first = (ready_hold == 0) && random_source.chance(early_ready);
-
-    acquire();
-    fork
-      begin
-        repeat (address_delay) @(posedge clk);
-        awvalid <= 1'b1;
-        awaddr <= addr[ADDR_W-1:0];
-        awprot <= 3'b000;
-        do @(posedge clk); while (!(awready === 1'b1 && awvalid === 1'b1));
-        awvalid <= 1'b0;
-      end
-      begin
-        repeat (data_delay) @(posedge clk);
-        wvalid <= 1'b1;
-        wdata <= data;
-        wstrb <= strobe;
-        do @(posedge clk); while (!(wready === 1'b1 && wvalid === 1'b1));
-        wvalid <= 1'b0;
-      end
-    join
-
-    bready <= ready_first;
-    forever begin
-      if (bvalid === 1'b1 && bready === 1'b1) break;
-      if (bvalid === 1'b1) begin
-        if (ready_delay == 0) bready <= 1'b1;
-        else ready_delay--;
-      end
-      @(posedge clk);
-    end
-    resp = bresp;
-    bready <= 1'b0;
-    writes++;
-    in_use = 0;
+    access.write_strobe(addr, data, strobe, resp);
   endtask
 
   task automatic read(input int unsigned addr, output int unsigned data, output logic [1:0] resp);
-    int unsigned address_delay = random_source.range(0, max_delay);
-    int unsigned ready_delay = ready_hold + random_source.range(0, max_delay);
-    bit ready_first = (ready_hold == 0) && random_source.chance(early_ready);
-
-    acquire();
-    repeat (address_delay) @(posedge clk);
-    arvalid <= 1'b1;
-    araddr <= addr[ADDR_W-1:0];
-    arprot <= 3'b000;
-    do @(posedge clk); while (!(arready === 1'b1 && arvalid === 1'b1));
-    arvalid <= 1'b0;
-
-    rready <= ready_first;
-    forever begin
-      if (rvalid === 1'b1 && rready === 1'b1) break;
-      if (rvalid === 1'b1) begin
-        if (ready_delay == 0) rready <= 1'b1;
-        else ready_delay--;
-      end
-      @(posedge clk);
-    end
-    data = rdata;
-    resp = rresp;
-    rready <= 1'b0;
-    reads++;
-    in_use = 0;
+    access.read(addr, data, resp);
   endtask
 
-  // Named register access, OKAY expected
   task automatic write_reg(input string name, input int unsigned data);
-    logic [1:0] resp;
-    write(offset(name), data, resp);
-    if (resp !== RespOkay)
-      fail("axil_host", $sformatf("write of %h to %s answered %b", data, name, resp));
+    access.write_reg(name, data);
   endtask
 
   task automatic read_reg(input string name, output int unsigned data);
-    logic [1:0] resp;
-    read(offset(name), data, resp);
-    if (resp !== RespOkay) fail("axil_host", $sformatf("read of %s answered %b", name, resp));
+    access.read_reg(name, data);
   endtask
 
   task automatic expect_reg(input string name, input int unsigned mask, input int unsigned expected);
-    int unsigned data;
-    read_reg(name, data);
-    if ((data & mask) !== (expected & mask))
-      fail("axil_host", $sformatf("%s reads %h, expected %h under mask %h", name, data, expected, mask));
+    access.expect_reg(name, mask, expected);
   endtask
 
   // Subordinate checks: responses held until taken, nothing accepted in reset
