@@ -44,9 +44,12 @@ read -r -a verilator_extra <<<"${SIM_VERILATOR_OPTIONS:-}"
 # Poppy starts a simulation thread per core unless told otherwise. With one run
 # per core, as the test runner schedules them, those threads only contend: the
 # reduced strided layer took 104 CPU-s on one thread and 140 on eight over two cores.
+# Its compiler also starts a thread per core but one, which compiles in the
+# background while the run goes on: with one run per core, capping them too
+# took the reduced depthwise layer from 71-81 to 56-58 CPU-seconds on eight cores.
 poppy_threads=()
 if [[ "${SIM_THREADS:-0}" -gt 0 ]]; then
-  poppy_threads=(--threads "$SIM_THREADS")
+  poppy_threads=(--threads "$SIM_THREADS" --build-threads "$SIM_THREADS")
 fi
 
 case "$simulator:$step" in
