@@ -52,20 +52,35 @@ if [[ "${SIM_THREADS:-0}" -gt 0 ]]; then
   poppy_threads=(--threads "$SIM_THREADS" --build-threads "$SIM_THREADS")
 fi
 
+# A Poppy run compiles the row's C files again unless the build left them in a
+# library, which saves about 2 of the 4 CPU-seconds of a short top-level run.
+# The library is built as Poppy builds it (cc -w -O1), with the standard svdpi.h.
+dpi_library="$model/dpi"
+
 case "$simulator:$step" in
   sim:build | poppy:build)
-    # Poppy compiles at every run in a few seconds; this catches a compile error once
-    poppy elab --top "$top" --c-include "$root/sw/include" --c-include "$root/dv/model" \
-      "${params[@]}" "${defines[@]}" -f "$file_list" "${c_files[@]}"
+    # Poppy compiles the design at every run in a few seconds; this catches a compile
+    # error once, and compiles the C files once for every run of the build
+    rm -f "$dpi_library.so"
+    library=()
+    if [[ ${#c_files[@]} -gt 0 ]]; then
+      cc -w -O1 -shared -fPIC -I"$(verilator --getenv VERILATOR_ROOT)/include/vltstd" "${c_include[@]}" \
+        -o "$dpi_library.so" "${c_files[@]}"
+      library=(-sv_lib "$dpi_library")
+    fi
+    poppy elab --top "$top" "${params[@]}" "${defines[@]}" -f "$file_list" "${library[@]}"
     ;;
   sim:run | poppy:run)
     start_options=()
     if [[ -n "$random_start" ]]; then
       start_options=(--two-state=random:"$seed" --two-state-module "$random_start")
     fi
+    c_sources=(--c-include "$root/sw/include" --c-include "$root/dv/model" "${c_files[@]}")
+    if [[ ${#c_files[@]} -gt 0 && -f "$dpi_library.so" ]]; then
+      c_sources=(-sv_lib "$dpi_library")
+    fi
     poppy sim "${poppy_threads[@]}" --top "$top" --seed "$seed" \
-      --c-include "$root/sw/include" --c-include "$root/dv/model" \
-      "${start_options[@]}" "${params[@]}" "${defines[@]}" -f "$file_list" "${c_files[@]}" \
+      "${start_options[@]}" "${params[@]}" "${defines[@]}" -f "$file_list" "${c_sources[@]}" \
       "${plusargs[@]}" +SEED="$seed"
     ;;
   verilator:build)
