@@ -87,13 +87,18 @@ case "$simulator:$step" in
     # Split long functions and keep wide copies as loops: the C++ compile of the
     # full top took a third less CPU time with these three options. SIM_OPTIMIZE=0
     # compiles the C++ at -O0, which halved the coverage build of unit-cmd (242 to
-    # 119 CPU-s), for a build whose runs take a second.
+    # 119 CPU-s), for a build whose runs take a second. The code that runs once
+    # (constructors, initial values: Verilator's "slow" files) is always compiled
+    # at -O0, as Verilator's own makefile does: at -O1 it took 409 of the full top's
+    # CPU-seconds and at -O0 44, and its rows ran in the same time.
+    optimize=-O${SIM_OPTIMIZE:-1}
     verilator --binary --timing --assert -O2 -j "$jobs" \
       -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
       --output-split-cfuncs 3000 --expand-limit 8 --reloop-limit 8 \
       --x-assign unique --x-initial unique "${verilator_extra[@]}" \
       --top-module "$top" -Mdir "$model/obj" \
-      -CFLAGS "-O${SIM_OPTIMIZE:-1} ${c_include[*]}" \
+      -CFLAGS "${c_include[*]}" \
+      -MAKEFLAGS "OPT_FAST=$optimize" -MAKEFLAGS "OPT_GLOBAL=$optimize" -MAKEFLAGS "OPT_SLOW=-O0" \
       "${params[@]}" "${defines[@]}" -f "$file_list" "${c_files[@]}"
     ;;
   verilator:run)
