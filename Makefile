@@ -8,7 +8,7 @@ RTL_full := rtl/snk_rtl.f
 RTL_reduced := rtl/snk_reduced.f
 SIM_FILES := rtl/snk_chk.f
 
-.PHONY: all lint test test-release test-model accuracy elab formal clean
+.PHONY: all lint test test-rows test-release test-model accuracy elab formal clean
 
 all: lint test elab
 
@@ -21,11 +21,14 @@ lint-verilator-%:
 lint-slang-%:
 	slang --top snk_top -Werror --error-limit=50 -f $(RTL_$*)
 
-# Unit and top-level tests, directed and random on fixed seeds
-# CI runs the simulator's rows here and every Verilator row under make coverage
+# Unit and top-level tests, directed and random on fixed seeds, and the model checks.
+# CI runs the simulator's rows here and every Verilator row under make coverage.
+# The model checks run on one core, so CI runs them beside the rows with make -j2.
 TEST_SIMULATORS ?= sim verilator
 
-test: test-model
+test: test-model test-rows
+
+test-rows:
 	$(PYTHON) dv/run_tests.py --list dv/tests.txt --known dv/known_failures.txt --build $(BUILD)/tests \
 	  --simulators "$(TEST_SIMULATORS)"
 
