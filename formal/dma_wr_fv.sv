@@ -98,17 +98,17 @@ module dma_wr_fv
   );
 
   // Reset history: a cold reset resets the interconnect too
-  logic [ColdCycles-1:0] low_history;
+  logic [ColdCycles-2:0] low_history;
   logic                  cold;
   logic [ColdCycles:0]   start_count = '0;
   logic                  started;
   logic                  rst_n_q;
 
-  assign cold = (low_history == '0);
+  assign cold = !rst_n && (low_history == '0);
   assign started = (32'(start_count) > ColdCycles);
 
   always_ff @(posedge clk) begin
-    low_history <= {low_history[ColdCycles-2:0], rst_n};
+    low_history <= {low_history[ColdCycles-3:0], rst_n};
     rst_n_q     <= rst_n;
     if (!started) begin
       start_count <= start_count + 1'b1;
@@ -314,7 +314,7 @@ module dma_wr_fv
 
   always_comb begin
     if (!started) begin
-      for (int i = 0; i < ColdCycles; i++) begin
+      for (int i = 0; i < ColdCycles - 1; i++) begin
         if (i < 32'(start_count)) begin
           assert (!low_history[i] && !dut.reset_history[i]);
         end
@@ -342,9 +342,14 @@ module dma_wr_fv
       if (dut.rec_full) begin
         assert (dut.rec_addr_q[AxiAddrW-1-:2] == KindRecord);
       end
-      if (dut.rec_started) begin
-        assert (dut.rec_full && dut.burst_active && !dut.burst_store && !dut.orphan &&
-                (dut.burst_left == 5'd1));
+      assert (!dut.burst_aw_pending || dut.burst_active);
+      assert (dut.reset_history[0] || !dut.w_valid_q);
+      if (dut.w_valid_q) begin
+        assert (dut.burst_active && (dut.burst_left != '0));
+        assert (dut.w_last_q == (dut.burst_left == 5'd1));
+        if (dut.orphan) begin
+          assert (dut.w_strb_q == '0);
+        end
       end
 
       if (!dut.burst_active) begin

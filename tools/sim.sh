@@ -57,6 +57,13 @@ fi
 # The library is built as Poppy builds it (cc -w -O1), with the standard svdpi.h.
 dpi_library="$model/dpi"
 
+# SIM_FIRST_FAILURE=1 ends a Poppy run at its first error or failed assertion.
+# The mutant runs set it, because that first failure already kills the mutant.
+poppy_stop=()
+if [[ "${SIM_FIRST_FAILURE:-0}" -eq 1 ]]; then
+  poppy_stop=(--stop-after-errors 1)
+fi
+
 case "$simulator:$step" in
   sim:build | poppy:build)
     # Poppy compiles the design at every run in a few seconds; this catches a compile
@@ -79,7 +86,7 @@ case "$simulator:$step" in
     if [[ ${#c_files[@]} -gt 0 && -f "$dpi_library.so" ]]; then
       c_sources=(-sv_lib "$dpi_library")
     fi
-    poppy sim "${poppy_threads[@]}" --top "$top" --seed "$seed" \
+    poppy sim "${poppy_threads[@]}" "${poppy_stop[@]}" --top "$top" --seed "$seed" \
       "${start_options[@]}" "${params[@]}" "${defines[@]}" -f "$file_list" "${c_sources[@]}" \
       "${plusargs[@]}" +SEED="$seed"
     ;;

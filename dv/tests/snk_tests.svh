@@ -31,6 +31,10 @@
 `include "test_keydir.svh"
 `include "test_irq.svh"
 `include "test_shapes.svh"
+`include "test_layer_edges.svh"
+`include "test_meet.svh"
+`include "test_conv_calls.svh"
+`include "test_outcomes.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -53,6 +57,7 @@
       "accuracy": test_accuracy();
       "backpressure": test_backpressure();
       "all_limbs": test_all_limbs();
+      "max_limbs": test_max_limbs();
       "capacity": test_capacity();
       "random": test_random();
       "layer_errors": test_layer_errors();
@@ -75,6 +80,17 @@
       "irq_mask": test_irq_mask();
       "kernel7": test_kernel7();
       "gap4": test_gap4();
+      "kernel5": test_kernel5();
+      "gap_max": test_gap_max();
+      "abort_complete": test_abort_complete();
+      "stop_pairs": test_stop_pairs();
+      "irq_meet": test_irq_meet();
+      "abort_calls": test_abort_calls();
+      "weight_headers": test_weight_headers();
+      "level_keydir": test_level_keydir();
+      "record_irq": test_record_irq();
+      "sleep_compute": test_sleep_compute();
+      "context_refill": test_context_refill();
       default: fail("tb", $sformatf("no test named %s", name));
     endcase
   endtask

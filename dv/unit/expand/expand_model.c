@@ -58,9 +58,53 @@ static u64 powmod(u64 a, u64 e, u64 q) {
 static u64 invmod(u64 a, u64 q) { return powmod(a, q - 2, q); }
 
 static unsigned brev(unsigned x, int bits) {
-  unsigned r = 0;
-  for (int i = 0; i < bits; i++) r |= ((x >> i) & 1u) << (bits - 1 - i);
-  return r;
+  x = ((x >> 1) & 0x55555555u) | ((x & 0x55555555u) << 1);
+  x = ((x >> 2) & 0x33333333u) | ((x & 0x33333333u) << 2);
+  x = ((x >> 4) & 0x0f0f0f0fu) | ((x & 0x0f0f0f0fu) << 4);
+  x = ((x >> 8) & 0x00ff00ffu) | ((x & 0x00ff00ffu) << 8);
+  x = (x >> 16) | (x << 16);
+  return bits > 0 ? x >> (32 - bits) : 0;
+}
+
+// Twiddle table psi^brev(k) of one transform size. We keep every table we have
+// built, because a power per butterfly group took most of the test's run time.
+#define MAX_TWIDDLE_TABLES 256
+typedef struct {
+  u64 q, psi;
+  int log_n;
+  u64 *w;
+} twiddle_t;
+static twiddle_t twiddle_tables[MAX_TWIDDLE_TABLES];
+static int num_twiddle_tables;
+
+static const u64 *twiddles(u64 q, u64 psi, int log_n) {
+  for (int i = 0; i < num_twiddle_tables; i++) {
+    const twiddle_t *t = &twiddle_tables[i];
+    if (t->q == q && t->psi == psi && t->log_n == log_n) return t->w;
+  }
+  if (num_twiddle_tables == MAX_TWIDDLE_TABLES) {
+    for (int i = 0; i < num_twiddle_tables; i++) free(twiddle_tables[i].w);
+    num_twiddle_tables = 0;
+  }
+
+  int n = 1 << log_n;
+  u64 *power = (u64 *)malloc(sizeof(u64) * (size_t)n);
+  u64 *w = (u64 *)malloc(sizeof(u64) * (size_t)n);
+  if (!power || !w) {
+    fprintf(stderr, "expand_model: out of memory for twiddles\n");
+    exit(1);
+  }
+  power[0] = powmod(psi, 0, q);
+  for (int k = 1; k < n; k++) power[k] = mulmod(power[k - 1], psi % q, q);
+  for (int k = 0; k < n; k++) w[k] = power[brev((unsigned)k, log_n)];
+  free(power);
+
+  twiddle_t *t = &twiddle_tables[num_twiddle_tables++];
+  t->q = q;
+  t->psi = psi;
+  t->log_n = log_n;
+  t->w = w;
+  return w;
 }
 
 // Prime table as filled by the expander
@@ -73,10 +117,11 @@ static int filled_valid[MAX_PRIMES];
 // Negacyclic NTT, output in bit-reversed order: A[j] = a(psi^(2 brev(j) + 1))
 static void ntt_forward(u64 *a, int log_n, u64 q, u64 psi) {
   int n = 1 << log_n;
+  const u64 *table = twiddles(q, psi, log_n);
   for (int m = 1, t = n; m < n; m <<= 1) {
     t >>= 1;
     for (int i = 0; i < m; i++) {
-      u64 w = powmod(psi, brev(m + i, log_n), q);
+      u64 w = table[m + i];
       for (int j = 2 * i * t; j < 2 * i * t + t; j++) {
         u64 u = a[j], v = mulmod(a[j + t], w, q);
         a[j] = addmod(u, v, q);
@@ -89,9 +134,10 @@ static void ntt_forward(u64 *a, int log_n, u64 q, u64 psi) {
 static void ntt_inverse(u64 *a, int log_n, u64 q, u64 psi) {
   int n = 1 << log_n;
   u64 psi_inv = invmod(psi, q);
+  const u64 *table = twiddles(q, psi_inv, log_n);
   for (int m = n >> 1, t = 1; m >= 1; m >>= 1, t <<= 1) {
     for (int i = 0; i < m; i++) {
-      u64 w = powmod(psi_inv, brev(m + i, log_n), q);
+      u64 w = table[m + i];
       for (int j = 2 * i * t; j < 2 * i * t + t; j++) {
         u64 u = a[j], v = a[j + t];
         a[j] = addmod(u, v, q);
@@ -166,7 +212,7 @@ typedef struct {
 } operand_t;
 
 static operand_t unpack_operand(int word) {
-  operand_t o = {(word >> 31) & 1, (word >> 30) & 1, (word >> 16) & 0x3f, word & 0xffff};
+  operand_t o = {(word >> 31) & 1, (word >> 30) & 1, (word >> 24) & 0x3f, word & 0xffffff};
   return o;
 }
 
@@ -391,8 +437,8 @@ typedef struct {
 // Image faults the model does not make; each names the status it must end with
 enum { PATCH_NONE, PATCH_EVEN_KEYDIR, PATCH_NO_ROTATIONS, PATCH_TOO_MANY_OUTPUTS, PATCH_CTX_ALPHA,
        PATCH_CT_LOG_N, PATCH_WEIGHT_SPECIAL, PATCH_SMALL_WORKSPACE, PATCH_KEY_HEADER,
-       PATCH_WS_SIZE };
-static const int patch_status[] = {0, 5, 1, 1, 1, 1, 1, 3, 5, 0};
+       PATCH_WS_SIZE, PATCH_WEIGHT_LOG_N, PATCH_GROUP_MASK_LIMBS };
+static const int patch_status[] = {0, 5, 1, 1, 1, 1, 1, 3, 5, 0, 1, 1};
 
 static const case_t cases[] = {
     // Two outputs; rotation by 1, by 0, by slots-1 and conjugation; short final digit; rescale
@@ -476,7 +522,15 @@ static const case_t cases[] = {
     {14, 8, 1, 3, 8, 3, 3, 1, 0, -1, {1, 0, 7}, {0, 0, 1}, 0},
     // Only rotations by 0: no key switch, so no spilling, and 137 slots end it with CAPACITY
     {14, 8, 1, 2, 8, 3, 3, 1, 0, -1, {0, 0, 0}, {0, 0, 0}, 1},
+    // Plaintext headers: a weight at another ring degree in a rotation sum and in a layer's
+    // kernel call, and a wrong Q limb count in the first mask of the second group
+    {12, 2, 2, 2, 2, 2, 1, 0, 0, -1, {1, 2}, {0, 0}, 0, PATCH_WEIGHT_LOG_N},
+    {12, 3, 2, 2, 3, 0, 0, 0, 0, -1, {0}, {0}, 0, PATCH_WEIGHT_LOG_N, 4, 4, 16, 16, 1, 3, 1, 0},
+    {12, 3, 2, 2, 3, 0, 0, 0, 0, -1, {0}, {0}, 0, PATCH_GROUP_MASK_LIMBS, 4, 4, 16, 16, 1, 3, 1, 0},
 };
+
+// Random draws keep the numbers they had with 43 fixed cases, so a new fixed case leaves them
+enum { RANDOM_BASE = 43 };
 
 int exp_num_cases(void) { return (int)(sizeof cases / sizeof cases[0]); }
 
@@ -537,6 +591,17 @@ static void apply_patch(const case_t *c) {
     case PATCH_WEIGHT_SPECIAL:
       mem[(u64)snk_model_addr(model, "weight") - IMAGE_BASE + 2] += 1;
       break;
+    case PATCH_WEIGHT_LOG_N:
+      mem[(u64)snk_model_addr(model, "weight") - IMAGE_BASE] += 1;
+      break;
+    case PATCH_GROUP_MASK_LIMBS: {
+      // Mask m opens group 1; masks have l + k limbs of the layer's input level l
+      u64 copies = ((u64)1 << (c->log_n - 1)) / ((u64)c->channels_in * c->height * c->width);
+      u64 per_group = copies < (u64)c->channels_out ? copies : (u64)c->channels_out;
+      u64 mask_bytes = 64 + (u64)(c->level + c->special) * ((u64)9 << (c->log_n - 1));
+      mem[(u64)snk_model_addr(model, "mask") - IMAGE_BASE + per_group * mask_bytes + 1] += 1;
+      break;
+    }
     case PATCH_KEY_HEADER: {
       const uint8_t *entry = mem + ((u64)snk_model_addr(model, "keydir") - IMAGE_BASE) + 16 + 8;
       u64 key = 0;
@@ -557,6 +622,7 @@ static void apply_patch(const case_t *c) {
 }
 static int case_log_n;
 static int case_conv;
+static int case_patch;
 
 // Workspace size as the descriptor gives it
 static u64 ws_bytes(void) {
@@ -570,7 +636,7 @@ void exp_setup(int case_id, int seed, svBitVecVal *desc) {
   if (case_id == exp_accuracy_case()) {
     c = &accuracy_case;
   } else if (case_id >= exp_num_cases()) {
-    u64 state = (u64)seed * 1000003u + (u64)case_id;
+    u64 state = (u64)seed * 1000003u + (u64)(case_id - exp_num_cases() + RANDOM_BASE);
     drawn = random_case(&state);
     c = &drawn;
   } else {
@@ -579,6 +645,7 @@ void exp_setup(int case_id, int seed, svBitVecVal *desc) {
   if (model >= 0) snk_model_free(model);
   model = snk_model_new(seed * 16 + case_id);
   case_conv = c->height != 0;
+  case_patch = c->patch;
   snk_model_set(model, "op", case_conv ? 1 : 2);
   if (case_conv) {
     snk_model_set(model, "height", c->height);
@@ -662,6 +729,21 @@ int exp_check(int err, int level, long long log_scale, int injected_err) {
   // A layer checks the directory slice of each call as it comes to it, so the
   // calls before a bad entry have run
   if (expect_status == 5 && case_conv) return failures != before;
+
+  // A bad mask of a later group stops the layer after the calls before it,
+  // which write to the workspace alone
+  if (case_patch == PATCH_GROUP_MASK_LIMBS) {
+    if (!uops_seen) FAIL("no micro-ops before the second group's placement");
+    u64 ws_lo = (u64)snk_model_addr(model, "ws") - IMAGE_BASE;
+    u64 ws_hi = ws_lo + ws_bytes();
+    for (u64 i = 0; i < mem_size; i++) {
+      if ((i < ws_lo || i >= ws_hi) && mem[i] != pristine[i]) {
+        FAIL("write outside the workspace at image offset %llu", (unsigned long long)i);
+        break;
+      }
+    }
+    return failures != before;
+  }
   if (expect_status) {
     if (uops_seen) FAIL("%d micro-ops for a job that should not start", uops_seen);
     if (memcmp(mem, pristine, mem_size)) FAIL("a failed job wrote to memory");

@@ -98,6 +98,11 @@ module tb_expand #(
   int          error_beat;
   int          abort_cycle;
   bit          abort_in_plan;
+  int          abort_after_error;
+  longint      abort_read_cycle = -1;
+  longint      cycle = 0;
+  longint      case_start;
+  longint      error_cycle;
   int          beat_count;
   int          beat_base;
   int          job_cycles;
@@ -125,7 +130,11 @@ module tb_expand #(
       rd.rsp_error <= 1'b0;
       rd.rsp_data <= '0;
       beat_count <= 0;
+      error_cycle <= -1;
     end else begin
+      if (rd.rsp_valid && rd.rsp_ready && rd.rsp_error) begin
+        error_cycle <= cycle;
+      end
       rd.req_ready <= !rsp_busy && ($urandom_range(99) < 60);
       if (rd.req_valid && rd.req_ready) begin
         rsp_busy <= 1'b1;
@@ -157,9 +166,11 @@ module tb_expand #(
 
   // Sequencer core: stream sink, prime table, in-flight count, injected unit error
   int in_flight;
+  bit uop_failed;
 
+  // The model reads the row from the low 24 bits, wider than any build's row field
   function automatic int pack_operand(operand_t value);
-    return {value.valid, value.last_read, 8'd0, value.region, value.row};
+    return {value.valid, value.last_read, value.region, 24'(value.row)};
   endfunction
 
   always_ff @(posedge clk) begin
@@ -169,14 +180,16 @@ module tb_expand #(
       seq.err_code <= ERR_NONE;
       in_flight <= 0;
       uop_total <= 0;
+      uop_failed <= 1'b0;
     end else begin
       seq.uop_ready <= ($urandom_range(99) < ready_percent);
       if (in_flight > 0) begin
         in_flight <= in_flight - 1;
       end
       if (seq.uop_valid && seq.uop_ready) begin
-        // Interpreter failures are counted on the C side
-        void'(exp_uop(
+        // The C side counts every interpreter failure and prints the first few. We
+        // raise an error on the first one too, so a run told to stop there can.
+        if (exp_uop(
             int'(seq.uop.unit),
             int'(seq.uop.op),
             int'(seq.uop.prime),
@@ -205,7 +218,10 @@ module tb_expand #(
             longint'(seq.uop.imm),
             int'(seq.uop.count),
             longint'(seq.uop.mem_addr)
-        ));
+        ) != 0 && !uop_failed) begin
+          $error("micro-op %0d fails in the model", uop_total + 1);
+          uop_failed <= 1'b1;
+        end
         uop_total <= uop_total + 1;
         in_flight <= $urandom_range(40);
         if (inject_after > 0 && uop_total + 1 - uop_base == inject_after) begin
@@ -228,11 +244,24 @@ module tb_expand #(
 
   assign seq.idle = (in_flight == 0);
 
-  // Abort after a number of micro-ops
+  // Abort after a number of micro-ops, in a given cycle, or a number of cycles after a read error
+  logic abort_on_error;
+
+  assign abort_on_error = (abort_after_error > 0) && (error_cycle >= case_start) &&
+      (cycle == error_cycle + abort_after_error);
+
   always_comb begin
     job.abort = ((abort_after > 0) && (uop_count == abort_after) && job.running) ||
                 ((abort_cycle > 0) && (job_cycles == abort_cycle)) ||
-        (abort_in_plan && dut.plan_start);
+        (abort_in_plan && dut.plan_start) || abort_on_error;
+  end
+
+  // The race is made only while the setup read that failed still has beats to come
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (abort_on_error && rsp_busy && job.running) begin
+      abort_read_cycle <= cycle;
+    end
   end
 
   // One job: descriptor in, completion out, results checked
@@ -244,6 +273,7 @@ module tb_expand #(
     uop_base   = uop_total;
     beat_base  = beat_count;
     job_cycles = 0;
+    case_start = cycle;
     @(posedge clk);
     job.valid <= 1'b1;
     job.desc <= desc;
@@ -285,9 +315,16 @@ module tb_expand #(
       $error("case %0d: %0d micro-ops after a setup failure", case_id, uop_count);
       errors++;
     end
-    errors += exp_check(
-        int'(job.done_err), int'(job.done_level), longint'(job.done_log_scale), injected
-    );
+    if (abort_after_error > 0 && abort_read_cycle < case_start) begin
+      $error("case %0d: the abort missed the setup read", case_id);
+      errors++;
+    end
+    if (exp_check(
+            int'(job.done_err), int'(job.done_level), longint'(job.done_log_scale), injected
+        ) != 0) begin
+      $error("case %0d: results differ from the model", case_id);
+      errors++;
+    end
     $display("tb_expand: case %0d done in %0d cycles, %0d micro-ops, error %0d", case_id, cycles,
              uop_count, job.done_err);
     @(posedge clk);
@@ -364,6 +401,17 @@ module tb_expand #(
     run_case(0, int'(ERR_ABORT));
     abort_in_plan = 1'b0;
     run_case(1, 0);
+
+    // A read error on the first prime beat, then an abort while the prime table
+    // is still arriving: the job has failed, so it keeps its own code
+    error_beat = 3;
+    abort_after_error = 1;
+    run_case(0, int'(ERR_AXI_RD));
+    abort_after_error = 3;
+    run_case(2, int'(ERR_AXI_RD));
+    error_beat = 0;
+    abort_after_error = 0;
+    run_case(0, 0);
   endtask
 
   initial begin
@@ -378,6 +426,8 @@ module tb_expand #(
     error_beat = 0;
     abort_cycle = 0;
     abort_in_plan = 1'b0;
+    abort_after_error = 0;
+    case_start = 0;
     job_cycles = 0;
     uop_base = 0;
     beat_base = 0;
