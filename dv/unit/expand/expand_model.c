@@ -41,10 +41,37 @@ static int model = -1;
     failures++;                                \
   } while (0)
 
-// Modular arithmetic
-static u64 mulmod(u64 a, u64 b, u64 q) { return (u64)(((u128_t)a * b) % q); }
-static u64 addmod(u64 a, u64 b, u64 q) { return (a + b) % q; }
-static u64 submod(u64 a, u64 b, u64 q) { return (a + q - b) % q; }
+// Modular arithmetic. Operands below the modulus take a Barrett reduction or a
+// conditional subtraction, which give the remainder of the division exactly; any
+// other operand still takes the division, so a word at or above its prime gives
+// the same result as before. The 128-bit division took a fifth of the test's time.
+static u64 barrett_q, barrett_mu;
+static int barrett_bits;
+
+static u64 mulmod(u64 a, u64 b, u64 q) {
+  if (a >= q || b >= q || q >> 62) return (u64)(((u128_t)a * b) % q);
+  if (q != barrett_q) {
+    barrett_q = q;
+    barrett_bits = 64 - __builtin_clzll(q);
+    barrett_mu = (u64)(((u128_t)1 << (2 * barrett_bits)) / q);
+  }
+
+  // With q of n bits and x below 2^2n the estimate leaves less than 3q
+  u128_t x = (u128_t)a * b;
+  u64 t = (u64)(((x >> (barrett_bits - 1)) * barrett_mu) >> (barrett_bits + 1));
+  u64 r = (u64)(x - (u128_t)t * q);
+  while (r >= q) r -= q;
+  return r;
+}
+static u64 addmod(u64 a, u64 b, u64 q) {
+  if (a >= q || b >= q || q >> 63) return (a + b) % q;
+  u64 s = a + b;
+  return s >= q ? s - q : s;
+}
+static u64 submod(u64 a, u64 b, u64 q) {
+  if (a >= q || b >= q || q >> 63) return (a + q - b) % q;
+  return a >= b ? a - b : a + q - b;
+}
 static u64 powmod(u64 a, u64 e, u64 q) {
   u64 r = 1;
   a %= q;
@@ -170,12 +197,12 @@ static void ntt_self_check(void) {
     if (a[i] != b[i]) FAIL("inverse NTT self-check differs at %d", i);
 }
 
-// Automorphism in evaluation form
-static void automorphism(const u64 *a, u64 *b, int log_n, u64 g) {
-  int n = 1 << log_n;
-  u64 two_n = 2 * (u64)n;
-  for (int j = 0; j < n; j++) {
-    u64 e = ((2 * (u64)brev(j, log_n) + 1) * g) % two_n;
+// Automorphism in evaluation form, on the words [first, end) of b
+static void automorphism(const u64 *a, u64 *b, int log_n, u64 g, int first, int end) {
+  u64 two_n_mask = 2 * ((u64)1 << log_n) - 1;
+  if (end > 1 << log_n) end = 1 << log_n;
+  for (int j = first; j < end; j++) {
+    u64 e = ((2 * (u64)brev(j, log_n) + 1) * g) & two_n_mask;
     b[j] = a[brev((unsigned)((e - 1) / 2), log_n)];
   }
 }
@@ -184,18 +211,26 @@ static void automorphism(const u64 *a, u64 *b, int log_n, u64 g) {
 static int in_image(u64 addr, u64 bytes) {
   return addr >= IMAGE_BASE && addr + bytes <= IMAGE_BASE + mem_size;
 }
+#define WORD_MASK ((1ull << 36) - 1)
+
+// A word spans the five or six bytes that hold its 36 bits, and no others
 static u64 mem_get(u64 base, u64 k) {
+  u64 bit = (base - IMAGE_BASE) * 8 + k * 36;
+  const uint8_t *p = mem + bit / 8;
+  int shift = (int)(bit % 8);
   u64 v = 0;
-  for (int b = 0; b < 36; b++) {
-    u64 bit = (base - IMAGE_BASE) * 8 + k * 36 + b;
-    v |= (u64)((mem[bit / 8] >> (bit % 8)) & 1) << b;
-  }
-  return v;
+  for (int i = 0; 8 * i < shift + 36; i++) v |= (u64)p[i] << (8 * i);
+  return (v >> shift) & WORD_MASK;
 }
 static void mem_put(u64 base, u64 k, u64 v) {
-  for (int b = 0; b < 36; b++) {
-    u64 bit = (base - IMAGE_BASE) * 8 + k * 36 + b;
-    mem[bit / 8] = (uint8_t)((mem[bit / 8] & ~(1u << (bit % 8))) | (((v >> b) & 1) << (bit % 8)));
+  u64 bit = (base - IMAGE_BASE) * 8 + k * 36;
+  uint8_t *p = mem + bit / 8;
+  int shift = (int)(bit % 8);
+  u64 mask = WORD_MASK << shift;
+  u64 bits = (v << shift) & mask;
+  for (int i = 0; 8 * i < shift + 36; i++) {
+    uint8_t byte_mask = (uint8_t)(mask >> (8 * i));
+    p[i] = (uint8_t)((p[i] & ~byte_mask) | ((bits >> (8 * i)) & byte_mask));
   }
 }
 
@@ -342,7 +377,7 @@ int exp_uop(int unit, int op, int prime, int log_n, int first_row, int num_rows,
             static u64 a[MAX_N], b[MAX_N], c[MAX_N], d[MAX_N];
       if ((u64)imm >= q && op >= 5 && op <= 8) FAIL("immediate not below its prime");
       read_limb(src[0].row, log_n, limb_buf[0], q);
-      automorphism(limb_buf[0], a, log_n, (u64)galois_el);
+      automorphism(limb_buf[0], a, log_n, (u64)galois_el, first_row * LANES, (first_row + num_rows) * LANES);
       if (src[1].valid) read_limb(src[1].row, log_n, b, q);
       if (src[2].valid) read_limb(src[2].row, log_n, c, q);
       if (((op == 1 || op == 2 || op == 3 || op == 4 || op == 7) && !src[1].valid) ||
