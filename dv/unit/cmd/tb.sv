@@ -432,88 +432,224 @@ module tb;
     expect_awake    = 0;
   endtask
 
-  // Register port master
+
+
+
+
+
+
+  // Host view of the ring and the records it expects
+  int unsigned sw_tail;
+  int unsigned next_tag = 1;
+  int unsigned entry_tag[int unsigned];
+  err_e entry_check[int unsigned];
+  bit entry_irq[int unsigned];
+  int unsigned entry_outputs[int unsigned];
+
+  // Register port master. The accesses and the record check run in methods of this
+  // class, because Verilator copies a module task into every caller, and these few
+  // tasks made most of the C++ of this testbench.
+  class register_port;
+    task reg_write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
+                   output logic [1:0] resp);
+      int unsigned order;
+      order = $urandom % 3;
+      if (order == 1) begin
+        wvalid <= 1'b1;
+        wdata  <= data;
+        wstrb  <= strb;
+        repeat ($urandom % 4) @(posedge clk);
+      end
+      awvalid <= 1'b1;
+      awaddr  <= addr;
+      if (order != 2) begin
+        wvalid <= 1'b1;
+        wdata  <= data;
+        wstrb  <= strb;
+      end
+      fork
+        begin
+          do @(posedge clk); while (!awready);
+          awvalid <= 1'b0;
+        end
+        begin
+          if (order == 2) begin
+            repeat (1 + $urandom % 3) @(posedge clk);
+            wvalid <= 1'b1;
+            wdata  <= data;
+            wstrb  <= strb;
+          end
+          do @(posedge clk); while (!wready);
+          wvalid <= 1'b0;
+        end
+      join
+      bready <= 1'b1;
+      do @(posedge clk); while (!bvalid);
+      resp = bresp;
+      bready <= 1'b0;
+    endtask
+
+    task reg_read(input logic [11:0] addr, output logic [31:0] data, output logic [1:0] resp);
+      arvalid <= 1'b1;
+      araddr  <= addr;
+      do @(posedge clk); while (!arready);
+      arvalid <= 1'b0;
+      rready  <= ($urandom % 2) == 0;
+      do begin
+        @(posedge clk);
+        if (!rready) rready <= 1'b1;
+      end while (!(rvalid && rready));
+      data = rdata;
+      resp = rresp;
+      rready <= 1'b0;
+    endtask
+
+    task write_ok(input logic [11:0] addr, input logic [31:0] data);
+      logic [1:0] resp;
+      reg_write(addr, data, 4'hF, resp);
+      check(resp == Okay, $sformatf("write 0x%03h answered OKAY", addr));
+    endtask
+
+    task write_refused(input logic [11:0] addr, input logic [31:0] data,
+                       input logic [3:0] strb = 4'hF);
+      logic [1:0] resp;
+      reg_write(addr, data, strb, resp);
+      check(resp == Slverr, $sformatf("write 0x%03h of 0x%08h answered SLVERR", addr, data));
+    endtask
+
+    task read_expect(input logic [11:0] addr, input logic [31:0] expected,
+                     input logic [31:0] mask = '1);
+      logic [31:0] data;
+      logic [ 1:0] resp;
+      reg_read(addr, data, resp);
+      check(resp == Okay && (data & mask) == (expected & mask), $sformatf(
+            "read 0x%03h = 0x%08h, expected 0x%08h", addr, data, expected));
+    endtask
+
+    task read_reg(input logic [11:0] addr, output logic [31:0] data);
+      logic [1:0] resp;
+      reg_read(addr, data, resp);
+      check(resp == Okay, $sformatf("read 0x%03h answered OKAY", addr));
+    endtask
+
+    task wait_status(input logic [31:0] mask, input logic [31:0] value);
+      logic [31:0] status;
+      int unsigned polls = 0;
+      do begin
+        read_reg(RegStatus, status);
+        polls++;
+      end while ((status & mask) != value && polls < Timeout / 20);
+      check((status & mask) == value, $sformatf(
+            "status 0x%08h reached 0x%08h under mask 0x%08h", status, value, mask));
+    endtask
+
+    // Check the records of ring entries first..head-1 against the rules of the
+    // external interface. A started job carries the sequencer's result, a job
+    // that failed its checks carries that code, and every job after the first
+    // failure is cancelled. With allow_cancel, a stop with no record of its own
+    // (a fetch error) may cancel jobs too. Returns the first code other than 0.
+    task check_records(input int unsigned first, input int unsigned head, input bit allow_cancel,
+                       output err_e first_failure);
+      bit failed = 1'b0;
+      first_failure = ERR_NONE;
+      for (int unsigned index = first; index != head; index = (index + 1) % ring_size) begin
+        logic [511:0] record;
+        err_e expected;
+        int unsigned tag;
+        bit ran;
+        tag = entry_tag[index];
+        record = mem_read(CplBase + 40'(64 * index));
+        ran = started.exists(tag);
+        if (ran) begin
+          check(!failed, $sformatf("entry %0d started after a failure", index));
+          expected = seq_emitted.exists(tag) ? seq_emitted[tag] : ERR_NONE;
+          if (header_lost.exists(tag)) expected = ERR_AXI_WR;
+        end else if (failed || (allow_cancel && entry_check[index] == ERR_NONE)) begin
+          expected = ERR_CANCELLED;
+        end else begin
+          expected = entry_check[index];
+        end
+        check(record[31:0] == tag, $sformatf("entry %0d record tag", index));
+        check(record[55:48] == 8'd1, $sformatf("entry %0d record valid byte", index));
+        check(record[175:160] == 16'(index), $sformatf("entry %0d record index", index));
+        check(record[511:176] == '0 && record[63:56] == '0, $sformatf(
+              "entry %0d record reserved bytes", index));
+        check(record[39:32] == 8'(expected), $sformatf(
+              "entry %0d record status %0d, expected %0d", index, record[39:32], expected));
+        if (record[39:32] == 8'(ERR_NONE)) begin
+          check(record[47:40] == 8'(tag) && record[127:64] == {16'h0, 16'h0024, 32'(tag * 7)},
+                $sformatf("entry %0d record level and scale", index));
+        end else begin
+          check(record[47:40] == 0 && record[127:64] == 0, $sformatf(
+                "entry %0d failed record has no level or scale", index));
+        end
+        if (record[39:32] == 8'(ERR_NONE)) begin
+          check(headers_seen.exists(tag) && headers_seen[tag] == entry_outputs[index], $sformatf(
+                "entry %0d wrote %0d headers, expected %0d",
+                index,
+                headers_seen.exists(
+                    tag
+                ) ? headers_seen[tag] : 0,
+                entry_outputs[index]
+                ));
+        end else if (header_lost.exists(tag)) begin
+          check(headers_seen[tag] <= entry_outputs[index], $sformatf(
+                "entry %0d wrote at most its %0d headers", index, entry_outputs[index]));
+        end else begin
+          check(!headers_seen.exists(tag), $sformatf("entry %0d failed and wrote no header", index
+                ));
+        end
+        if (ran) begin
+          check(seq_runs_measured.exists(tag) && record[159:128] == 32'(seq_runs_measured[tag]),
+                $sformatf("entry %0d record cycles %0d", index, record[159:128]));
+        end else begin
+          check(record[159:128] == 0, $sformatf("entry %0d never started, zero cycles", index));
+        end
+        if (!failed && record[39:32] != 8'(ERR_NONE)) begin
+          failed = 1'b1;
+          first_failure = err_e'(record[39:32]);
+        end
+      end
+    endtask
+  endclass
+
+  register_port port = new();
+
   task automatic reg_write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
                            output logic [1:0] resp);
-    int unsigned order;
-    order = $urandom % 3;
-    if (order == 1) begin
-      wvalid <= 1'b1;
-      wdata  <= data;
-      wstrb  <= strb;
-      repeat ($urandom % 4) @(posedge clk);
-    end
-    awvalid <= 1'b1;
-    awaddr  <= addr;
-    if (order != 2) begin
-      wvalid <= 1'b1;
-      wdata  <= data;
-      wstrb  <= strb;
-    end
-    fork
-      begin
-        do @(posedge clk); while (!awready);
-        awvalid <= 1'b0;
-      end
-      begin
-        if (order == 2) begin
-          repeat (1 + $urandom % 3) @(posedge clk);
-          wvalid <= 1'b1;
-          wdata  <= data;
-          wstrb  <= strb;
-        end
-        do @(posedge clk); while (!wready);
-        wvalid <= 1'b0;
-      end
-    join
-    bready <= 1'b1;
-    do @(posedge clk); while (!bvalid);
-    resp = bresp;
-    bready <= 1'b0;
+    port.reg_write(addr, data, strb, resp);
   endtask
 
   task automatic reg_read(input logic [11:0] addr, output logic [31:0] data,
                           output logic [1:0] resp);
-    arvalid <= 1'b1;
-    araddr  <= addr;
-    do @(posedge clk); while (!arready);
-    arvalid <= 1'b0;
-    rready  <= ($urandom % 2) == 0;
-    do begin
-      @(posedge clk);
-      if (!rready) rready <= 1'b1;
-    end while (!(rvalid && rready));
-    data = rdata;
-    resp = rresp;
-    rready <= 1'b0;
+    port.reg_read(addr, data, resp);
   endtask
 
   task automatic write_ok(input logic [11:0] addr, input logic [31:0] data);
-    logic [1:0] resp;
-    reg_write(addr, data, 4'hF, resp);
-    check(resp == Okay, $sformatf("write 0x%03h answered OKAY", addr));
+    port.write_ok(addr, data);
   endtask
 
   task automatic write_refused(input logic [11:0] addr, input logic [31:0] data,
                                input logic [3:0] strb = 4'hF);
-    logic [1:0] resp;
-    reg_write(addr, data, strb, resp);
-    check(resp == Slverr, $sformatf("write 0x%03h of 0x%08h answered SLVERR", addr, data));
+    port.write_refused(addr, data, strb);
   endtask
 
   task automatic read_expect(input logic [11:0] addr, input logic [31:0] expected,
                              input logic [31:0] mask = '1);
-    logic [31:0] data;
-    logic [ 1:0] resp;
-    reg_read(addr, data, resp);
-    check(resp == Okay && (data & mask) == (expected & mask), $sformatf(
-          "read 0x%03h = 0x%08h, expected 0x%08h", addr, data, expected));
+    port.read_expect(addr, expected, mask);
   endtask
 
   task automatic read_reg(input logic [11:0] addr, output logic [31:0] data);
-    logic [1:0] resp;
-    reg_read(addr, data, resp);
-    check(resp == Okay, $sformatf("read 0x%03h answered OKAY", addr));
+    port.read_reg(addr, data);
+  endtask
+
+  task automatic wait_status(input logic [31:0] mask, input logic [31:0] value);
+    port.wait_status(mask, value);
+  endtask
+
+  task automatic check_records(input int unsigned first, input int unsigned head,
+                               input bit allow_cancel, output err_e first_failure);
+    port.check_records(first, head, allow_cancel, first_failure);
   endtask
 
   task automatic read_counter(input logic [11:0] addr, output longint unsigned value);
@@ -576,14 +712,6 @@ module tb;
     return desc;
   endfunction
 
-  // Host view of the ring and the records it expects
-  int unsigned sw_tail;
-  int unsigned next_tag = 1;
-  int unsigned entry_tag[int unsigned];
-  err_e entry_check[int unsigned];
-  bit entry_irq[int unsigned];
-  int unsigned entry_outputs[int unsigned];
-
   task automatic setup_ring(input int unsigned size);
     write_ok(RegCtrl, 0);
     write_ok(RegRingBaseLo, RingBase[31:0]);
@@ -625,88 +753,11 @@ module tb;
     doorbell();
   endtask
 
-  task automatic wait_status(input logic [31:0] mask, input logic [31:0] value);
-    logic [31:0] status;
-    int unsigned polls = 0;
-    do begin
-      read_reg(RegStatus, status);
-      polls++;
-    end while ((status & mask) != value && polls < Timeout / 20);
-    check((status & mask) == value, $sformatf(
-          "status 0x%08h reached 0x%08h under mask 0x%08h", status, value, mask));
-  endtask
 
   task automatic wait_idle();
     wait_status(StatusBusy, 0);
   endtask
 
-  // Check the records of ring entries first..head-1 against the rules of the
-  // external interface. A started job carries the sequencer's result, a job
-  // that failed its checks carries that code, and every job after the first
-  // failure is cancelled. With allow_cancel, a stop with no record of its own
-  // (a fetch error) may cancel jobs too. Returns the first code other than 0.
-  task automatic check_records(input int unsigned first, input int unsigned head,
-                               input bit allow_cancel, output err_e first_failure);
-    bit failed = 1'b0;
-    first_failure = ERR_NONE;
-    for (int unsigned index = first; index != head; index = (index + 1) % ring_size) begin
-      logic [511:0] record;
-      err_e expected;
-      int unsigned tag;
-      bit ran;
-      tag = entry_tag[index];
-      record = mem_read(CplBase + 40'(64 * index));
-      ran = started.exists(tag);
-      if (ran) begin
-        check(!failed, $sformatf("entry %0d started after a failure", index));
-        expected = seq_emitted.exists(tag) ? seq_emitted[tag] : ERR_NONE;
-        if (header_lost.exists(tag)) expected = ERR_AXI_WR;
-      end else if (failed || (allow_cancel && entry_check[index] == ERR_NONE)) begin
-        expected = ERR_CANCELLED;
-      end else begin
-        expected = entry_check[index];
-      end
-      check(record[31:0] == tag, $sformatf("entry %0d record tag", index));
-      check(record[55:48] == 8'd1, $sformatf("entry %0d record valid byte", index));
-      check(record[175:160] == 16'(index), $sformatf("entry %0d record index", index));
-      check(record[511:176] == '0 && record[63:56] == '0, $sformatf(
-            "entry %0d record reserved bytes", index));
-      check(record[39:32] == 8'(expected), $sformatf(
-            "entry %0d record status %0d, expected %0d", index, record[39:32], expected));
-      if (record[39:32] == 8'(ERR_NONE)) begin
-        check(record[47:40] == 8'(tag) && record[127:64] == {16'h0, 16'h0024, 32'(tag * 7)},
-              $sformatf("entry %0d record level and scale", index));
-      end else begin
-        check(record[47:40] == 0 && record[127:64] == 0, $sformatf(
-              "entry %0d failed record has no level or scale", index));
-      end
-      if (record[39:32] == 8'(ERR_NONE)) begin
-        check(headers_seen.exists(tag) && headers_seen[tag] == entry_outputs[index], $sformatf(
-              "entry %0d wrote %0d headers, expected %0d",
-              index,
-              headers_seen.exists(
-                  tag
-              ) ? headers_seen[tag] : 0,
-              entry_outputs[index]
-              ));
-      end else if (header_lost.exists(tag)) begin
-        check(headers_seen[tag] <= entry_outputs[index], $sformatf(
-              "entry %0d wrote at most its %0d headers", index, entry_outputs[index]));
-      end else begin
-        check(!headers_seen.exists(tag), $sformatf("entry %0d failed and wrote no header", index));
-      end
-      if (ran) begin
-        check(seq_runs_measured.exists(tag) && record[159:128] == 32'(seq_runs_measured[tag]),
-              $sformatf("entry %0d record cycles %0d", index, record[159:128]));
-      end else begin
-        check(record[159:128] == 0, $sformatf("entry %0d never started, zero cycles", index));
-      end
-      if (!failed && record[39:32] != 8'(ERR_NONE)) begin
-        failed = 1'b1;
-        first_failure = err_e'(record[39:32]);
-      end
-    end
-  endtask
 
   // Reset values of the register map
   task automatic test_reset_values();
