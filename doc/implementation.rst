@@ -509,14 +509,20 @@ short of hold at BC once the detailed routes were extracted. With 40 ps it
 still lost up to 56 ps on a macro's write-data pin, so the scratchpad alone
 keeps 80 ps.
 
-The rows hold for the current RTL. The snk_cmd, snk_dma and sequencer rows
-were laid out from commit 496593c, where a transfer error wins over a later
-abort, and the snk_spad row from the RTL of commit b4464fc, whose
-scratchpad sources are those of the current commit, as below. The snk_ntt
-and snk_bconv rows were laid out from the RTL of commit 85c30ef and the
-snk_lanes, snk_auto and snk_pwr rows from that of commit ee6722a. None of
-these units' sources changed after those commits, and synthesis of each at
-commit b4464fc gives a netlist identical to the one laid out, byte for byte.
+The rows hold for the current RTL. After release 1.0 the reduced build's row
+fields narrowed from 16 to 15 bits, which changed every unit that carries a
+scratchpad row. The mover also came to drive its write data, strobes, last and
+read ready from registers, and the scratchpad's arbiter to rotate modulo its
+port count. Every unit but snk_cmd and snk_pwr was therefore laid out again
+from commit 6b9973c. The expander was laid out once more from commit 7202818,
+after its workspace limb indices were widened to 13 bits. At that commit
+every other unit, and snk_seq with both halves as black boxes, synthesizes to
+the same netlist as at 6b9973c, byte for byte. The snk_cmd row was laid out from commit 496593c and the
+snk_pwr row from the RTL of commit ee6722a. The command unit's RTL has changed
+since only in where its record offsets are named and how one failure signal is
+written, and synthesis of both units at commit 6b9973c gives the same
+netlists, byte for byte, as at release 1.0 (commit ecdf796), whose rows they
+are.
 
 .. list-table:: Reduced build after routing (ps)
    :header-rows: 1
@@ -542,82 +548,82 @@ commit b4464fc gives a netlist identical to the one laid out, byte for byte.
      - 0
      - proved
    * - snk_seq_expand
-     - 49,953
-     - 154,589
-     - 59.2
-     - 92.8
-     - 685.7
-     - 29.7
+     - 49,752
+     - 153,644
+     - 32.7
+     - 80.6
+     - 683.0
+     - 30.0
      - 0
      - 0
      - proved from reset
    * - snk_seq_dispatch
-     - 259,699
-     - 873,631
-     - 492.2
-     - 48.4
-     - 660.9
-     - 22.7
+     - 255,200
+     - 878,771
+     - 387.4
+     - 57.8
+     - 607.0
+     - 29.1
      - 0
      - 0
      - proved from reset
    * - snk_dma
-     - 87,127
-     - 294,882
-     - 284.8
-     - 87.5
-     - 605.1
-     - 27.9
+     - 93,043
+     - 314,285
+     - 170.8
+     - 76.1
+     - 654.6
+     - 24.1
      - 0
      - 0
      - proved, two clocks
    * - snk_spad
-     - 54,688
-     - 2,288,179
-     - 75.7
-     - 90.2
-     - 555.1
-     - 21.2
+     - 54,586
+     - 2,334,551
+     - 59.6
+     - 98.6
+     - 545.1
+     - 25.6
      - 0
      - 0
      - proved
    * - snk_ntt
-     - 112,335
-     - 349,576
-     - 128.7
-     - 59.6
-     - 715.9
-     - 27.7
+     - 111,343
+     - 346,893
+     - 113.2
+     - 53.2
+     - 655.9
+     - 24.8
      - 0
      - 0
      - proved
    * - snk_lanes
-     - 78,375
-     - 251,814
-     - 131.6
-     - 94.6
-     - 755.9
-     - 27.6
+     - 78,303
+     - 252,268
+     - 133.4
+     - 86.7
+     - 748.1
+     - 24.9
      - 0
      - 0
      - proved
    * - snk_auto
-     - 4,449
-     - 16,628
-     - 675.0
-     - 101.7
-     - 761.3
-     - 38.6
+     - 4,384
+     - 16,362
+     - 688.5
+     - 92.1
+     - 767.5
+     - 38.1
      - 0
      - 0
      - proved
    * - snk_bconv
-     - 92,330
-     - 292,841
-     - 49.2
-     - 71.5
-     - 703.1
-     - 24.0
+     - 91,902
+     - 293,603
+     - 72.3
+     - 107.9
+     - 740.7
+     - 29.9
      - 0
      - 0
      - proved
@@ -634,18 +640,21 @@ commit b4464fc gives a netlist identical to the one laid out, byte for byte.
 
 The instance count holds the hold buffers, the clock tree and the fill and tap
 cells. Every unit reached GDS with every net routed and no
-violation in the router's DRC report.
+violation in the router's DRC report, each at its first attempt with the
+settings of ``syn/config.mk``.
 
-The runs below were made on the shared 8-core build machine beside other
-jobs, one layout at a time with three cores (``PNR_CORES=3``) and a proof with
-three threads. The power controller and the automorphism unit had one core
-each and ran beside the converter's proof. The snk_cmd and snk_dma rows of
-commit 496593c had two cores each (``PNR_CORES=2``) and a proof with four
-threads, beside the dispatcher's layout and a scratchpad layout under a load
-of about 17, so their wall times are long. The Makefile writes these figures
-to ``time.txt`` and ``eq_time.txt`` in the unit's layout folder. CPU time is
+The layouts of commit 6b9973c ran on four cores of the shared 8-core build
+machine, beside other jobs, under a load of about 10 to 17. Two layouts ran at
+a time, each with two cores (``PNR_CORES=2``), and each proof had four
+threads. The dispatcher's proof ran beside the NTT unit's layout and proof.
+The Makefile writes these figures to ``time.txt`` (the flow up to GDS) and
+``eq_time.txt`` (the proof alone) in the unit's layout folder. CPU time is
 user and system time together, and memory is the peak resident size of the
-largest single process.
+largest single process. The snk_cmd and snk_pwr rows keep the figures of their
+own layouts. The command unit then had two cores and a proof with four
+threads, beside other layouts under a load of about 17, and the power
+controller had one core. The expander's layout of commit 7202818 had two
+cores shared with other runs and a proof with two threads.
 
 .. list-table:: Run time and memory of each layout and proof
    :header-rows: 1
@@ -666,54 +675,70 @@ largest single process.
      - 58
      - 36
      - 0.9
+   * - snk_seq_expand
+     - 7202818
+     - 823
+     - 353
+     - 1.1
+     - 436
+     - 165
+     - 1.3
+   * - snk_seq_dispatch
+     - 6b9973c
+     - 1,499
+     - 2,089
+     - 5.5
+     - 1,034
+     - 1,848
+     - 6.4
    * - snk_dma
-     - 496593c
-     - 1,148
-     - 681
-     - 2.0
-     - 159
-     - 95
-     - 1.9
-   * - snk_spad
-     - b4464fc
-     - 861
-     - 2,017
-     - 5.9
-     - 29
-     - 70
-     - 1.4
-   * - snk_lanes
-     - ee6722a
-     - 670
-     - 737
-     - 1.8
-     - 63
+     - 6b9973c
+     - 463
+     - 658
+     - 2.1
+     - 79
      - 118
-     - 1.7
+     - 2.1
+   * - snk_spad
+     - 6b9973c
+     - 1,434
+     - 1,780
+     - 6.0
+     - 39
+     - 73
+     - 1.5
    * - snk_ntt
-     - 85c30ef
-     - 1,389
-     - 900
+     - 6b9973c
+     - 868
+     - 831
      - 2.3
-     - 549
-     - 291
+     - 153
+     - 253
      - 2.4
-   * - snk_bconv
-     - 85c30ef
-     - 1,074
-     - 834
-     - 2.0
-     - 328
-     - 142
+   * - snk_lanes
+     - 6b9973c
+     - 487
+     - 648
      - 1.8
+     - 72
+     - 112
+     - 1.7
    * - snk_auto
-     - ee6722a
-     - 219
-     - 77
+     - 6b9973c
+     - 71
+     - 84
      - 0.4
+     - 4
      - 8
-     - 6
      - 0.2
+   * - snk_bconv
+     - 6b9973c
+     - 489
+     - 756
+     - 2.0
+     - 84
+     - 135
+     - 1.9
    * - snk_pwr
      - ee6722a
      - 204
@@ -728,10 +753,9 @@ macros, which ``syn/spad_macros.tcl`` places itself. Each half-bank is a
 strip of four columns whose two row macros face each other across an 8 um
 pin channel. The strips sit two deep on each side of a free middle corridor,
 which takes the ports, the arbiter and the return path, with 2 um between
-stacked strips. The scratchpad keeps a hold margin of 80 ps. Its row was
-laid out from the RTL of commit b4464fc with the layout settings of commit
-49228fb (``make pnr PNR_UNITS=snk_spad``, ``PNR_CORES=4``). The scratchpad's
-sources are the same at the current commit.
+stacked strips. The scratchpad keeps a hold margin of 80 ps. Its worst setup
+path at WC runs between two write ports' queues, from
+``g_port[1].u_port.entry_target[7]`` to ``g_port[3].u_port.entry_wait[30]``.
 
 It took three layouts to get there. On the RTL of commit 503310e the grant
 popped a write port's queue by shifting its 2,304-bit entries, and the path
@@ -746,27 +770,25 @@ repair there had stopped at its 40 ps margin on global-route estimates,
 with at least 193 ps of setup slack on the same pins, so the margin and not
 setup limited it. The second layout, with the scratchpad's own macro
 placement, left 330 router violations where the strips of two banks
-touched. The third, with the strips spaced, is the row above.
+touched. The third, with the strips spaced, is the placement still in use.
 
-On the RTL of commit 693b3c3 the NTT unit missed setup at WC by 5.5 ps, on
-the path from ``op_log_n[2]`` to the output ``spad_rd.req_row_b[15]``. On the
-frozen RTL it closes with 128.7 ps and no change to the request port. Its
-worst setup path now lies inside a butterfly's multiplier, from
-``g_butterfly[0].u_butterfly.u_lane_mul.s1_hi[0]`` to ``s2_x[71]``.
+The NTT unit's worst setup path at WC lies inside a butterfly's multiplier,
+from ``g_butterfly[1].u_butterfly.pre_factor[18]`` to
+``g_butterfly[1].u_butterfly.u_lane_mul.s1_hi[53]``.
 
 The sequencer is laid out and proved as its two halves, snk_seq_expand and
 snk_seq_dispatch, each as a unit of its own from the same ``syn/config.mk``
 and SDC, because the proof of the whole sequencer gave no answer within
 budgets of 24, 45 and 19 minutes, the last two while it was still reading the
-two designs. At commit 496593c the expander synthesizes to 49,953 cells with
-8,966 registers and the dispatcher to 259,699 cells with 67,109 registers.
+two designs. At commit 7202818 the expander synthesizes to 49,752 cells with
+8,925 registers and the dispatcher to 255,200 cells with 66,113 registers.
 snk_seq adds no logic
 between them. Its RTL instantiates the two and joins them through
 ``snk_seq_if``, which holds signals and modports alone. ``make pnr``
 checks this on a netlist too. It synthesizes snk_seq with both halves as black
 boxes and fails unless the netlist holds the two instances and nothing else,
 with no cell and no assignment (``$(BUILD)/syn/reduced/snk_seq_wiring``). At
-commit 496593c it holds the two instances and the 487 nets between them.
+commit 7202818 it holds the two instances and the 481 nets between them.
 
 Synthesis re-encodes the halves' state machines, so both proofs start the two
 designs from two cycles of reset (``UNIT_RESET_snk_seq_expand`` and
@@ -802,66 +824,41 @@ half assumes at its input.
      - Input slack
      - Joined slack
    * - ``idle``, dispatcher to expander (worst)
-     - 492.2
+     - 387.4
      -
-     - 685.8
-     - 339.2
+     - 539.4
+     - 88.0
    * - ``prime_we``, expander to dispatcher
-     - 610.8
+     - 636.5
      -
-     - 637.0
-     - 409.0
+     - 443.3
+     - 241.0
    * - ``flush`` to ``uop_ready``, expander to dispatcher and back
-     - 531.4
-     - 551.6
-     - 1,151.2
-     - 556.6
+     - 374.5
+     - 529.3
+     - 1,200.2
+     - 426.4
 
-The figures are those of commit 496593c. The dispatcher's ``idle`` comes from
-its units' busy flags (``store_uop.busy`` on the worst path), and the
-expander takes it into its layer walker (``u_layer.kernel_out_addr``). The
-path to the expander's ``prime_we`` starts at the context read port
-(``rd.rsp_valid``), an input of snk_seq, so its sum keeps the SDC's budget at
-that port, as a layout of the whole unit would. The join covers 458 crossings
-with a timed path, the path back through the dispatcher included. The other
-30 bits are bits of ``uop`` tied to constants. On commit 85c30ef the worst
-joined slack was 186.3 ps, on ``prime_we``.
+The figures are those of commit 7202818. The dispatcher's ``idle`` comes
+from its units' busy flags (``ntt_uop.busy`` on the worst path), and the
+expander takes it into its layer walker (``u_layer.kernel_out_addr``). At
+commit 6b9973c that input had 841.5 ps of slack and the join 390.1 ps.
+Synthesis of the widened expander rebuilt the logic from ``idle`` into
+``kernel_out_addr`` with two more gate levels, and the layout added four hold
+buffers on it, so the join keeps 88.0 ps, the least margin between the halves
+so far. The path to the dispatcher's
+``prime_we`` input starts at the context read port (``rd.rsp_valid``), an
+input of snk_seq, and ends in the scoreboard (``u_scoreboard.queue_count``).
+Its sum keeps the SDC's budget at that port, as a layout of the whole unit
+would. The expander's worst output is a bit of ``uop`` from its FIFO's read
+pointer. The join
+covers 453 crossings with a timed path, the path back through the dispatcher
+included. The other 29 bits are bits of ``uop`` tied to constants.
 
-The sequencer's two rows were laid out on the RTL and constraints of commit
-496593c with ``PNR_CORES=2``, beside the other layouts of that commit and a
-scratchpad layout, under a load of about 17, so the run times below say
-little about the tools' speed. The proof times are the equivalence check
-alone. The first runs of both
-proofs were ended, unfinished, with the shell that had started them, and the
-times below are those of the second runs.
-
-.. list-table:: Run times of the sequencer's halves
-   :header-rows: 1
-
-   * - Step
-     - Wall time
-     - CPU time
-     - Peak memory
-   * - Layout and checks of snk_seq_dispatch
-     - 51 min
-     - 2,075 s
-     - 5.6 GB
-   * - Proof of snk_seq_dispatch after routing
-     - 13.7 min
-     - 1,506 s
-     - 6.5 GB
-   * - Layout and checks of snk_seq_expand
-     - 29 min
-     - 440 s
-     - 1.1 GB
-   * - Proof of snk_seq_expand after routing
-     - 3.0 min
-     - 207 s
-     - 1.5 GB
-
-The dispatcher grows from 259,699 cells to 873,631 instances. The resizer
-inserted 221,859 hold buffers, nearly all in the repairs after clock tree
-synthesis, and the clock tree and the fill and tap cells make up the rest.
+The dispatcher grows from 255,200 cells to 878,771 instances. The resizer
+inserted 221,394 hold buffers, all but 981 of them in the two repairs after
+clock tree synthesis, and the clock tree and the fill and tap cells make up
+the rest.
 
 The mover has a second clock port, ``clk_dp``, its gated datapath clock. The
 SDC defines it as a clock of the same period when the port exists, and the
@@ -890,9 +887,9 @@ three parts.
 The plusarg ``+ROTSUM_JOBS=1`` leaves out the row's other two jobs, which
 would take hours more on the netlists. They draw their random values after
 the first job, so the first job has the same inputs and expected outputs as
-in the RTL row. Its timing moves by a few cycles, because the ring holds
-fewer entries behind it. On the RTL of the freeze commit its record counts
-580,797 cycles alone and 580,789 with the other two behind it.
+in the RTL row. Its timing moves a little, because the ring holds fewer
+entries behind it. On commit 6b9973c its record counts 581,756 cycles alone
+and 581,431 with the other two behind it.
 
 In the two top-level runs the top level, its clock gates and the QREQn
 synchronizer stay RTL, and the macros take the models in
@@ -957,8 +954,9 @@ random traffic can reach. The sequencer, for example, never issues a
 micro-op there.
 
 Every run prints the checked outputs that it never drove high. The table
-lists them for the runs at commits b4464fc and 9429f6b, which agree. Note that ``qaccept_n`` is
-active low.
+lists them for the runs on commits 7202818 and 6b9973c, and the earlier runs
+at commits b4464fc and 9429f6b gave the same lists. Note that ``qaccept_n`` is active
+low.
 
 .. list-table:: Checked control outputs never driven high
    :header-rows: 1
@@ -1023,22 +1021,18 @@ active low.
 Results
 ~~~~~~~
 
-``make gate`` passes on commit 9429f6b, whose RTL is that of commit 1edc2ef,
-where the mover reports error responses at once. It ran in 1,549 s of wall
-time with the synthesis of the nine units, on three cores of the shared build
-machine. gate-top-rotsum took 1,356 s of wall time, 1,484 s of CPU time and
-1.47 GB, and its record again came after 580,797 cycles, with both outputs
-equal to the model. Every run gave the same never-high lists as the runs of
-commit b4464fc below.
+``make gate`` passes on commit 7202818, whose RTL is that of the widened
+workspace limb indices. With the netlists already built it ran on two cores
+of the shared build machine, which other long runs also used, in 1,841 s of
+wall time and 1,367 s of CPU time. It also passed on commit 6b9973c, whose
+netlists differ only in the sequencer, in 2,784 s of wall time and 2,400 s
+of CPU time with the synthesis of the nine units on one shared core. That
+synthesis took 370 s of CPU time with a peak of 1.9 GB (the sequencer).
 
-The runs below took the nine netlists synthesized from the RTL of commit
-b4464fc, with the macro models and the write check of commit a05386f.
-``make gate`` ran whole on one core of the shared build machine in 40
-minutes, with the netlists already built. CPU time is user and system time
-together, and memory is the simulator's peak resident size. The figures of
-``make gate-xstart`` are sums over its nine runs, and its peak is the largest
-of them (the sequencer). Wall time exceeds CPU time where the core was
-shared.
+CPU time in the table is user and system time together, and memory is the
+simulator's peak resident size. The figures of ``make gate-xstart`` are sums
+over its nine runs, and its peak is the largest of them (the sequencer). Wall
+time exceeds CPU time where the core was shared.
 
 .. list-table::
    :header-rows: 1
@@ -1051,35 +1045,31 @@ shared.
      - Peak memory
    * - ``make gate-xstart``
      - passed, all nine units
-     - 49 s
-     - 44 s
-     - 0.51 GB
+     - 113 s
+     - 45 s
+     - 0.59 GB
    * - ``make gate-top-regs``
      - passed
      - 44 s
-     - 40 s
-     - 1.25 GB
+     - 12 s
+     - 1.06 GB
    * - ``make gate-top-rotsum``
-     - passed, both outputs equal to the model, record after 580,797 cycles
-       at 1,163,995 ns as in the RTL run of the same job
-     - 39 min
-     - 33 min
-     - 1.39 GB
+     - passed, both outputs equal to the model, record after 581,756 cycles
+       at 1,165,917 ns as in the RTL run of the same job
+     - 28 min
+     - 22 min
+     - 1.45 GB
 
-The RTL run of the same job (row top-red-rotsum with ``+ROTSUM_JOBS=1``)
-gave the same record on commit b4464fc. That commit changed how the
-scratchpad's port queue holds its rows but not its cycle behaviour, and the
-record is also the one of commit 503310e.
+The RTL run of the same job is row top-red-rotsum with ``+ROTSUM_JOBS=1``
+added to its line. On the same cores and commit it passed with the same
+record, 581,756 cycles at 1,165,917 ns, in 103 s of wall time, 52 s of CPU
+time and 0.41 GB. It gives the same record on commit 6b9973c, so the wider
+indices do not move this job. The register test's CPU time was 38 s in the
+run on commit 6b9973c, and the cause of the difference was not looked for.
 
-An earlier run on the same netlists, with the previous macro models and no
-write check, also passed. It took 38 minutes with the synthesis of the nine
-units, of which the rotation sum took 31. The same target passed at commit
-503310e, before the change to the port queue, with the rotation sum in 28
-minutes. It also passed at commit 2d9a8e4 on the RTL of commit ee6722a (30
-minutes), before the mover's flush fix and the scratchpad's write-data
-select. On the RTL of commit 85c30ef the one-job rotation sum passed in 59
-minutes of wall time on a loaded machine, with its record after 577,334
-cycles as in the RTL row.
+The earlier runs at commits 9429f6b and b4464fc also passed. Their record
+came after 580,797 cycles, the count that the RTL run gave on their RTL. The
+RTL has changed since.
 
 Scratchpad proof
 ----------------
