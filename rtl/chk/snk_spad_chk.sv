@@ -49,17 +49,24 @@ module snk_spad_chk
     logic [SpadRowW+1+SpadRowW+1+RowW-1:0] payload;
     assign payload = {req_row[p], req_pair[p], req_row_b[p], req_half[p], req_data[p]};
 
-    // Held request, compared against a registered copy
+    // Held request, compared against a registered copy. The copy is taken only
+    // on a stall and the rows are compared outside the property, because
+    // sampling rows of 64 lanes on every cycle took two fifths of a full-build run.
     logic [$bits(payload)-1:0] payload_q;
     logic                      stalled_q;
+    logic                      payload_held;
 
     always_ff @(posedge clk) begin
       stalled_q <= rst_n && req_valid[p] && !req_ready[p];
-      payload_q <= payload;
+      if (rst_n && req_valid[p] && !req_ready[p]) begin
+        payload_q <= payload;
+      end
     end
 
+    assign payload_held = !stalled_q || (payload == payload_q);
+
     a_req_stable :
-    assert property (disable iff (!rst_n) stalled_q |-> req_valid[p] && payload == payload_q);
+    assert property (disable iff (!rst_n) stalled_q |-> req_valid[p] && payload_held);
 
     a_no_ready_in_reset :
     assert property (!rst_n |-> !req_ready[p]);
@@ -248,6 +255,21 @@ module snk_spad_chk
   assert property (disable iff (!rst_n) order_broken == '0);
 
   for (genvar p = 0; p < Ports; p++) begin : g_shadow
+    // Rows compared outside the properties, like the held request above
+    logic            head_data_match;
+    logic [RowW-1:0] granted_data;
+    logic            launch_data_match;
+
+    assign head_data_match = (head_data[p] == shadow_data[p][0]);
+
+    always_ff @(posedge clk) begin
+      if (grant[p]) begin
+        granted_data <= head_data[p];
+      end
+    end
+
+    assign launch_data_match = (launch_row[p] == granted_data);
+
     a_head_decoded :
     assert property (disable iff (!rst_n) head_valid[p] |->
                      shadow_valid[p][0] && head_target[p] == shadow_target[p][0]);
@@ -263,14 +285,14 @@ module snk_spad_chk
     a_head_row :
     assert property (disable iff (!rst_n) shadow_valid[p][0] |->
                      head_target[p] == shadow_target[p][0] && head_addr[p] == shadow_addr[p][0]
-                     && head_data[p] == shadow_data[p][0]);
+                     && head_data_match);
 
     a_ready_after_pop :
     assert property (disable iff (!rst_n) grant[p] |=> req_ready[p]);
 
     // The launch register takes the granted head's row
     a_launch_data :
-    assert property (disable iff (!rst_n) grant[p] |=> launch_row[p] == $past(head_data[p]));
+    assert property (disable iff (!rst_n) grant[p] |=> launch_data_match);
 
     // An entry waits only for writes queued on other ports, never for more
     // than are queued, and never for an entry that waits for it in turn
