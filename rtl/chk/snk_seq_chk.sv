@@ -76,8 +76,16 @@ module snk_seq_chk
     end
   endtask
 
+  // Walking the outstanding list for every unit on every cycle took a tenth of a
+  // reduced-build run, so the hazard flags are worked out again only after a
+  // clock edge that could change the model, which this count marks.
+  int unsigned model_changes = 0;
+
   // Model updates
   always_ff @(posedge clk) begin
+    if (!rst_n || entry_push || (issue != '0) || (retire_q != '0) || flushing) begin
+      model_changes <= model_changes + 1;
+    end
     if (!rst_n) begin
       outstanding.delete();
       for (int u = 0; u < NumUnits; u++) begin
@@ -119,14 +127,13 @@ module snk_seq_chk
   logic [NumUnits-1:0][TagW-1:0] retire_expected;
   logic [NumUnits-1:0]           retire_known;
   logic                          model_empty;
+  logic [        31:0]           hazard_changes;
 
   always_ff @(negedge clk) begin
     model_empty <= (outstanding.size() == 0);
     for (int u = 0; u < NumUnits; u++) begin
       int unsigned inflight_size;
       inflight_size = inflight_tags[u].size();
-      raw_hazard[u] <= 1'b0;
-      overwrite_hazard[u] <= 1'b0;
       queue_empty[u] <= (pending_tags[u].size() == 0);
       queue_full[u] <= (pending_tags[u].size() >= QUEUE_DEPTH);
       inflight_empty[u] <= (inflight_size == 0);
@@ -139,20 +146,28 @@ module snk_seq_chk
       if (inflight_size > (retire_q[u] ? 1 : 0)) begin
         retire_expected[u] <= inflight_tags[u][retire_q[u]?1 : 0];
       end
+    end
 
-      if (pending_tags[u].size() != 0) begin
-        logic [NumRegions-1:0] earlier_reads;
-        logic [NumRegions-1:0] earlier_writes;
-        earlier_reads  = '0;
-        earlier_writes = '0;
-        foreach (outstanding[i]) begin
-          if (outstanding[i].tag == pending_tags[u][0]) begin
-            raw_hazard[u] <= |(earlier_writes & outstanding[i].reads);
-            overwrite_hazard[u] <= |((earlier_reads | earlier_writes) & outstanding[i].writes);
-            break;
+    // Hazards of each head against the micro-ops ahead of it
+    if (hazard_changes !== model_changes) begin
+      hazard_changes <= model_changes;
+      for (int u = 0; u < NumUnits; u++) begin
+        raw_hazard[u] <= 1'b0;
+        overwrite_hazard[u] <= 1'b0;
+        if (pending_tags[u].size() != 0) begin
+          logic [NumRegions-1:0] earlier_reads;
+          logic [NumRegions-1:0] earlier_writes;
+          earlier_reads  = '0;
+          earlier_writes = '0;
+          foreach (outstanding[i]) begin
+            if (outstanding[i].tag == pending_tags[u][0]) begin
+              raw_hazard[u] <= |(earlier_writes & outstanding[i].reads);
+              overwrite_hazard[u] <= |((earlier_reads | earlier_writes) & outstanding[i].writes);
+              break;
+            end
+            earlier_reads |= outstanding[i].reads;
+            earlier_writes |= outstanding[i].writes;
           end
-          earlier_reads |= outstanding[i].reads;
-          earlier_writes |= outstanding[i].writes;
         end
       end
     end
@@ -267,26 +282,30 @@ module snk_seq_chk
   logic    [  NumUnits-1:0] war_hazard;
   logic    [NumRegions-1:0] rmw_regions;
   access_t                  entry_access;
+  logic    [          31:0] cover_changes;
 
   // Heads that write a region an earlier micro-op still reads, and regions
   // that an outstanding micro-op both reads and writes, settled like the flags above
   always_ff @(negedge clk) begin
     logic [NumRegions-1:0] chained;
-    chained = '0;
-    foreach (outstanding[i]) chained |= outstanding[i].reads & outstanding[i].writes;
-    rmw_regions <= chained;
+    if (cover_changes !== model_changes) begin
+      cover_changes <= model_changes;
+      chained = '0;
+      foreach (outstanding[i]) chained |= outstanding[i].reads & outstanding[i].writes;
+      rmw_regions <= chained;
 
-    for (int u = 0; u < NumUnits; u++) begin
-      war_hazard[u] <= 1'b0;
-      if (pending_tags[u].size() != 0) begin
-        logic [NumRegions-1:0] earlier_reads;
-        earlier_reads = '0;
-        foreach (outstanding[i]) begin
-          if (outstanding[i].tag == pending_tags[u][0]) begin
-            war_hazard[u] <= |(earlier_reads & outstanding[i].writes);
-            break;
+      for (int u = 0; u < NumUnits; u++) begin
+        war_hazard[u] <= 1'b0;
+        if (pending_tags[u].size() != 0) begin
+          logic [NumRegions-1:0] earlier_reads;
+          earlier_reads = '0;
+          foreach (outstanding[i]) begin
+            if (outstanding[i].tag == pending_tags[u][0]) begin
+              war_hazard[u] <= |(earlier_reads & outstanding[i].writes);
+              break;
+            end
+            earlier_reads |= outstanding[i].reads;
           end
-          earlier_reads |= outstanding[i].reads;
         end
       end
     end
