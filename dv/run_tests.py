@@ -65,6 +65,22 @@ def read_times(path):
     return times
 
 
+def clean_tree():
+    """Git tree id of this checkout when it has no changes and no untracked files, else None."""
+    try:
+        top = subprocess.run(["git", "rev-parse", "--show-toplevel"], cwd=ROOT, capture_output=True,
+                             text=True, check=True).stdout.strip()
+        status = subprocess.run(["git", "status", "--porcelain"], cwd=ROOT, capture_output=True,
+                                text=True, check=True).stdout
+        tree = subprocess.run(["git", "rev-parse", "HEAD^{tree}"], cwd=ROOT, capture_output=True,
+                              text=True, check=True).stdout.strip()
+    except (OSError, subprocess.CalledProcessError):
+        return None
+    if pathlib.Path(top).resolve() != ROOT or status.strip():
+        return None
+    return tree
+
+
 def build_words(words):
     """The words of a row that select its build: C files, parameters and defines."""
     return [word for word in words if not word.startswith("+") or word.startswith("+define+")]
@@ -169,6 +185,9 @@ class Runner:
         self.results = {}
         self.measured = {}
         self.passed = self.failed = self.expected = 0
+        # A passing row of a clean checkout names its tree, so that the mutant runs
+        # can take it in place of running the same test on the same tree again
+        self.tree = clean_tree()
 
         configs = {}
         for row in rows:
@@ -252,6 +271,8 @@ class Runner:
         folder = self.build / name
         folder.mkdir(parents=True, exist_ok=True)
         log = folder / "run.log"
+        stamp = folder / "tree"
+        stamp.unlink(missing_ok=True)
         start = time.time()
         if config.state != "built":
             log.write_text(f"build of {config.label} failed, see {config.log}\n")
@@ -266,6 +287,8 @@ class Runner:
             code, cpu = run_logged(command, log, self.args.wall_timeout, env, cpu_limit)
             output = log.read_text(errors="replace")
             ok = code == 0 and bool(PASS_PATTERN.search(output)) and not FAIL_PATTERNS.search(output)
+        if ok and self.tree:
+            stamp.write_text(self.tree + "\n")
         self.report(name, ok, time.time() - start, cpu, log)
 
     def report(self, name, ok, seconds, cpu, log):

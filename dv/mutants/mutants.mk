@@ -14,7 +14,7 @@ MUTANT_JOBS ?= 4
 # unmodified tree that does not build or pass a catching test
 mutants:
 	$(PYTHON) dv/mutants/run.py --tests '$(MUTANT_TESTS)' --jobs $(MUTANT_JOBS) \
-	  --build $(BUILD)/mutants --results $(BUILD)/mutants-results.tsv
+	  --build $(BUILD)/mutants --results $(BUILD)/mutants-results.tsv --passed $(BUILD)/tests
 
 # Equivalence proofs of the survivors listed in equivalent.txt
 mutants-proofs:

@@ -13,7 +13,9 @@ import time
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "tools"))
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
 from draw import mutate  # noqa: E402
+from run_tests import FAIL_PATTERNS, PASS_PATTERN  # noqa: E402
 from sim_log import first_report  # noqa: E402
 
 MAX_WAIVERS = 2
@@ -166,6 +168,18 @@ def run_mutant(row, tree, build, tests, timeout):
     return row, state, note, seconds
 
 
+def passed_before(name, runs, tree):
+    """Whether the test runner passed this test on a clean checkout of the same tree."""
+    if not runs:
+        return False
+    stamp = runs / name / "tree"
+    log = runs / name / "run.log"
+    if not stamp.exists() or not log.exists() or stamp.read_text().strip() != tree:
+        return False
+    text = log.read_text(errors="replace")
+    return bool(PASS_PATTERN.search(text)) and not FAIL_PATTERNS.search(text)
+
+
 def run_unmodified(name, build, tests, timeout):
     """The whole design must build, and each catching test must pass, on the unmodified copy."""
     work = build / "unmodified"
@@ -190,6 +204,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--timeout", type=int, default=900, help="CPU-time limit of one run in seconds")
     parser.add_argument("--results", default="", help="write a tab-separated result per mutant here")
+    parser.add_argument("--passed", default="",
+                        help="test runner's build folder whose passes on the same tree stand for unmodified runs")
     args = parser.parse_args()
 
     waivers = read_waivers(args.waivers)
@@ -216,18 +232,26 @@ def main():
     shutil.copytree(tree, build / "unmodified")
 
     # The unmodified copy runs every catching test alongside the mutants, and a kill
-    # only counts when that test passed on it. Runs start longest test first, and the
-    # unmodified run of a test ahead of its mutants.
+    # only counts when that test passed on it. A pass of the test runner on a clean
+    # checkout of the same tree, as make test leaves in CI, stands for that run.
+    # Runs start longest test first, and the unmodified run of a test ahead of its mutants.
+    tree_id = subprocess.run(["git", "rev-parse", f"{args.rev}^{{tree}}"], capture_output=True, text=True,
+                             check=True).stdout.strip()
+    runs = pathlib.Path(args.passed).resolve() if args.passed else None
+    unmodified = {}
+    for name in names:
+        if passed_before(name, runs, tree_id):
+            unmodified[name] = "passed"
+            print(f"passed   unmodified ({name}, run by the test runner on tree {tree_id[:12]})", flush=True)
     costs = read_costs(tree / "dv" / "test_times.txt")
     tasks = [(costs.get(name, DEFAULT_COST), 1, run_unmodified, (name, build, tests, args.timeout))
-             for name in names]
+             for name in names if name not in unmodified]
     tasks.append((0.0, 1, run_unmodified, ("design", build, tests, args.timeout)))
     tasks += [(costs.get(row["test"], DEFAULT_COST), 0, run_mutant, (row, tree, build, tests, args.timeout))
               for row in rows]
     tasks.sort(key=lambda task: task[:2], reverse=True)
 
     start = time.time()
-    unmodified = {}
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(function, *arguments) for _, _, function, arguments in tasks]
