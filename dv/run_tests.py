@@ -66,7 +66,8 @@ def read_times(path):
 
 
 def clean_tree():
-    """Git tree id of this checkout when it has no changes and no untracked files, else None."""
+    """Git tree id of this checkout when it has no changes, else None. An untracked file in
+    the top folder, such as the log of a CI run, does not count, because no test reads from there."""
     try:
         top = subprocess.run(["git", "rev-parse", "--show-toplevel"], cwd=ROOT, capture_output=True,
                              text=True, check=True).stdout.strip()
@@ -76,7 +77,8 @@ def clean_tree():
                               text=True, check=True).stdout.strip()
     except (OSError, subprocess.CalledProcessError):
         return None
-    if pathlib.Path(top).resolve() != ROOT or status.strip():
+    changes = [line for line in status.splitlines() if not (line.startswith("?? ") and "/" not in line[3:])]
+    if pathlib.Path(top).resolve() != ROOT or changes:
         return None
     return tree
 
@@ -185,7 +187,7 @@ class Runner:
         self.results = {}
         self.measured = {}
         self.passed = self.failed = self.expected = 0
-        # A passing row of a clean checkout names its tree, so that the mutant runs
+        # A passing row of an unchanged checkout names its tree, so that the mutant runs
         # can take it in place of running the same test on the same tree again
         self.tree = clean_tree()
 

@@ -169,7 +169,7 @@ def run_mutant(row, tree, build, tests, timeout):
 
 
 def passed_before(name, runs, tree):
-    """Whether the test runner passed this test on a clean checkout of the same tree."""
+    """Whether the test runner passed this test on an unchanged checkout of the same tree."""
     if not runs:
         return False
     stamp = runs / name / "tree"
@@ -232,7 +232,7 @@ def main():
     shutil.copytree(tree, build / "unmodified")
 
     # The unmodified copy runs every catching test alongside the mutants, and a kill
-    # only counts when that test passed on it. A pass of the test runner on a clean
+    # only counts when that test passed on it. A pass of the test runner on an unchanged
     # checkout of the same tree, as make test leaves in CI, stands for that run.
     # Runs start longest test first, and the unmodified run of a test ahead of its mutants.
     tree_id = subprocess.run(["git", "rev-parse", f"{args.rev}^{{tree}}"], capture_output=True, text=True,
