@@ -1214,115 +1214,88 @@ Continuous integration
 CI runs ``.ci/run`` on a fresh clone: ``make lint``, ``make test`` with the
 simulator's rows, ``make elab``, ``make coverage`` with every Verilator row
 of ``dv/tests.txt``, ``make formal`` and ``make mutants``. It must pass within
-120 minutes on a machine with two cores, and the script prints the wall and
-CPU time of each step, so every CI log shows where the time went.
+120 minutes on a machine with two cores, and we aim at 80. The script prints
+the wall and CPU time of each step, so every CI log shows where the time went.
 
 On two cores the wall time is about half the CPU time, because the test
-runner, the coverage run, the proofs and the mutants each keep every core
-busy. We therefore cut the CPU time, in this order:
+runner, the coverage run, the proofs and the mutants each keep both cores
+busy. We therefore cut CPU time and kept every test, row and check. A row of
+``make test-release`` only repeats the test of a CI row on another seed or in
+the other simulator, and the test documentation lists them. These cuts are in
+place, each measured on the row or build named:
 
-* Each simulator run gets one thread. The simulator starts a thread per
-  core in every run, and with one run per core those threads only contend
-  (104 CPU-seconds on one thread and 140 on eight for the reduced build's
-  strided layer).
+* Each simulator run gets one simulation thread and one compiler thread. The
+  simulator starts a thread per core otherwise, and with one run per core
+  those threads only contend (the reduced build's strided layer took 104
+  CPU-seconds on one thread and 140 on eight).
 * The test runner counts the cores of its own CPU set, so a run pinned to
-  two cores starts two jobs and not one per core of the machine.
-* The model's self-checks run once in ``make test-model`` instead of twice.
-* The unit builds whose rows run for a second are compiled at -O0 for
-  coverage, which halves them (unit-cmd from 242 to 119 CPU-seconds).
-* 27 rows that repeat a CI row's test on another seed or in the other
-  simulator moved to ``make test-release``. Without them the coverage data
-  has the same totals and cover points. The test documentation lists them.
+  two cores starts two jobs.
+* The model's self-checks run once, inside ``make test-model``, which runs
+  beside the simulator's rows.
+* The C files of a build are compiled once into a library that each of its
+  runs loads, which saves about 2 of the 4 CPU-seconds of a short top-level run.
+* Verilator compiles the code that runs once at -O0 (409 CPU-seconds of the
+  full top's build at -O1, 44 at -O0). A build whose rows take under a tenth
+  of its compile time is compiled at -O0 throughout (the coverage build of
+  unit-cmd from 242 to 119 CPU-seconds).
+* The testbenches run their register accesses in class methods, which
+  Verilator does not copy into every call site (the coverage build of
+  unit-cmd took 58 CPU-seconds instead of 109).
+* The expander test model reduces without dividing (unit-expand from 136 to
+  94 CPU-seconds).
+* The fault seeds in CI are the cheapest that draw each fault kind. The full
+  build's seeds 100, 111 and 134 (483 CPU-seconds) went to ``make
+  test-release`` and the reduced build's seeds 103 and 123 (156) came in.
+* The scratchpad checker compares whole rows outside its properties, which no
+  longer sample rows of every port on every cycle (the full build's depthwise
+  layer from 68 to 41 CPU-seconds).
+* The sequencer checker works out its hazard flags only after its model
+  changes (the reduced build's depthwise layer from 42 to 38 CPU-seconds).
+* ``make mutants`` takes the pass of each catching test in ``make test`` on
+  the same tree instead of running it once more, which saves unit-expand's
+  79 CPU-seconds. In the run below the CI log in the top folder still counted
+  as a change of the checkout, so unit-expand ran again.
+* The runner's record of CPU time per row (``dv/test_times.txt``) holds
+  every row, so the longest start first and no long row is left to the end.
 
 The runner's limit for one run is 900 CPU-seconds, not wall-clock seconds,
 with a wall-clock limit of four times that behind it. A loaded machine
-stretched unit-expand to 737 s of wall time for 241 CPU-seconds, which the
-old 900 s wall-clock limit nearly cut off.
+stretched unit-expand to 737 s of wall time for 241 CPU-seconds, which a
+900 s wall-clock limit nearly cut off. The longest row is now
+``top-spill_special``, which took 573 CPU-seconds in the run below and 809 in
+an earlier run of the same commit on a busier machine, close to the limit.
 
-The table compares the last CI run before these changes (commit 85a686d,
-eight cores, loaded by synthesis, layout and gate-level runs) with the
-measurements on two cores.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 30 30 20
-
-   * - Step
-     - CPU-seconds before (8 cores)
-     - CPU-seconds after (2 cores)
-     - Wall time on 2 cores
-   * - ``make lint``
-     - 23 (Verilator's own report)
-     - 25
-     - 26 s
-   * - ``make test``
-     - 7,902 in the runner's builds and rows, and the model checks
-     - 5,064, of which 4,866 in the runner's builds and rows
-     - 2,951 s
-   * - ``make elab``
-     - not recorded
-     - 3
-     - 4 s
-   * - ``make coverage``
-     - 5,328
-     - 2,596
-     - 1,495 s
-   * - ``make formal``
-     - not recorded (about 3 minutes of wall time at -j8)
-     - not measured on two cores
-     - not measured
-   * - ``make mutants``
-     - not recorded (465 s of wall time at 8 jobs)
-     - not measured on two cores
-     - not measured
-   * - Whole run
-     - 3,331 s of wall time on eight cores
-     - not finished on two cores
-     - not finished
-
-All runs on two cores were pinned to two cores of the 8-core build machine
-while other jobs loaded it with 8 to 30 runnable processes, so their wall
-times are longer than on a quiet 2-core machine. ``make coverage`` ran on
-its own on commit a89618f, and the other steps in one run of ``.ci/run``
-on a fresh clone of the same commit, where all 90 simulator rows of ``make
-test`` passed while the machine's load stood at 12 to 42. Formal, mutants
-and the whole run had not finished when that run was ended, at 3,159 s,
-with the shell that had started it.
-
-The last run of ``.ci/run`` on a fresh clone of commit fe656e9, which holds
-the tests added for the release (about 720 CPU-seconds of simulator rows),
-passed in 3,512 s of wall time pinned to six cores of the build machine at a
-load of about 20 to 34.
-
-.. list-table:: ``.ci/run`` on commit fe656e9, six cores
+.. list-table:: ``.ci/run`` on commit 054cebb, two cores
    :header-rows: 1
 
    * - Step
      - Wall time
      - CPU-seconds
    * - ``make lint``
-     - 23 s
-     - 24
+     - 12 s
+     - 17
    * - ``make test``
-     - 1,569 s
-     - 7,016
+     - 3,045 s
+     - 6,066
    * - ``make elab``
-     - 3 s
-     - 3
+     - 2 s
+     - 2
    * - ``make coverage``
-     - 1,115 s
-     - 3,222
+     - 657 s
+     - 1,308
    * - ``make formal``
-     - 102 s
-     - 149
+     - 58 s
+     - 102
    * - ``make mutants``
-     - 672 s
-     - 2,140
+     - 259 s
+     - 513
    * - Whole run
-     - 3,512 s
-     - 12,554
+     - 4,051 s
+     - 8,007 in the six steps
 
-Its 12,554 CPU-seconds would take about 105 minutes on two cores kept busy,
-under the 120-minute limit but with little margin. The load inflates CPU
-time: the 90 simulator rows that the two-core run and this one share took
-6,017 CPU-seconds here and 4,844 there.
+The run passed in 67.5 minutes on a fresh clone, pinned to two cores of the
+8-core build machine (``taskset -c 0,1``) while other jobs kept its load
+between 8 and 16. Of ``make test``'s time, 1,132 CPU-seconds went to the two
+rows of spilled calls with more than 2,048 workspace limbs
+(``top-spill_outputs`` and ``top-spill_special``), which had joined CI just
+before this run.
