@@ -44,10 +44,18 @@ read -r -a verilator_extra <<<"${SIM_VERILATOR_OPTIONS:-}"
 # Poppy starts a simulation thread per core unless told otherwise. With one run
 # per core, as the test runner schedules them, those threads only contend: the
 # reduced strided layer took 104 CPU-s on one thread and 140 on eight over two cores.
+# Its compiler also starts a thread per core but one, which compiles in the
+# background while the run goes on: with one run per core, capping them too
+# took the reduced depthwise layer from 71-81 to 56-58 CPU-seconds on eight cores.
 poppy_threads=()
 if [[ "${SIM_THREADS:-0}" -gt 0 ]]; then
-  poppy_threads=(--threads "$SIM_THREADS")
+  poppy_threads=(--threads "$SIM_THREADS" --build-threads "$SIM_THREADS")
 fi
+
+# A Poppy run compiles the row's C files again unless the build left them in a
+# library, which saves about 2 of the 4 CPU-seconds of a short top-level run.
+# The library is built as Poppy builds it (cc -w -O1), with the standard svdpi.h.
+dpi_library="$model/dpi"
 
 # SIM_FIRST_FAILURE=1 ends a Poppy run at its first error or failed assertion.
 # The mutant runs set it, because that first failure already kills the mutant.
@@ -58,31 +66,46 @@ fi
 
 case "$simulator:$step" in
   sim:build | poppy:build)
-    # Poppy compiles at every run in a few seconds; this catches a compile error once
-    poppy elab --top "$top" --c-include "$root/sw/include" --c-include "$root/dv/model" \
-      "${params[@]}" "${defines[@]}" -f "$file_list" "${c_files[@]}"
+    # Poppy compiles the design at every run in a few seconds; this catches a compile
+    # error once, and compiles the C files once for every run of the build
+    rm -f "$dpi_library.so"
+    library=()
+    if [[ ${#c_files[@]} -gt 0 ]]; then
+      cc -w -O1 -shared -fPIC -I"$(verilator --getenv VERILATOR_ROOT)/include/vltstd" "${c_include[@]}" \
+        -o "$dpi_library.so" "${c_files[@]}"
+      library=(-sv_lib "$dpi_library")
+    fi
+    poppy elab --top "$top" "${params[@]}" "${defines[@]}" -f "$file_list" "${library[@]}"
     ;;
   sim:run | poppy:run)
     start_options=()
     if [[ -n "$random_start" ]]; then
       start_options=(--two-state=random:"$seed" --two-state-module "$random_start")
     fi
+    c_sources=(--c-include "$root/sw/include" --c-include "$root/dv/model" "${c_files[@]}")
+    if [[ ${#c_files[@]} -gt 0 && -f "$dpi_library.so" ]]; then
+      c_sources=(-sv_lib "$dpi_library")
+    fi
     poppy sim "${poppy_threads[@]}" "${poppy_stop[@]}" --top "$top" --seed "$seed" \
-      --c-include "$root/sw/include" --c-include "$root/dv/model" \
-      "${start_options[@]}" "${params[@]}" "${defines[@]}" -f "$file_list" "${c_files[@]}" \
+      "${start_options[@]}" "${params[@]}" "${defines[@]}" -f "$file_list" "${c_sources[@]}" \
       "${plusargs[@]}" +SEED="$seed"
     ;;
   verilator:build)
     # Split long functions and keep wide copies as loops: the C++ compile of the
     # full top took a third less CPU time with these three options. SIM_OPTIMIZE=0
     # compiles the C++ at -O0, which halved the coverage build of unit-cmd (242 to
-    # 119 CPU-s), for a build whose runs take a second.
+    # 119 CPU-s), for a build whose runs take a second. The code that runs once
+    # (constructors, initial values: Verilator's "slow" files) is always compiled
+    # at -O0, as Verilator's own makefile does: at -O1 it took 409 of the full top's
+    # CPU-seconds and at -O0 44, and its rows ran in the same time.
+    optimize=-O${SIM_OPTIMIZE:-1}
     verilator --binary --timing --assert -O2 -j "$jobs" \
       -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
       --output-split-cfuncs 3000 --expand-limit 8 --reloop-limit 8 \
       --x-assign unique --x-initial unique "${verilator_extra[@]}" \
       --top-module "$top" -Mdir "$model/obj" \
-      -CFLAGS "-O${SIM_OPTIMIZE:-1} ${c_include[*]}" \
+      -CFLAGS "${c_include[*]}" \
+      -MAKEFLAGS "OPT_FAST=$optimize" -MAKEFLAGS "OPT_GLOBAL=$optimize" -MAKEFLAGS "OPT_SLOW=-O0" \
       "${params[@]}" "${defines[@]}" -f "$file_list" "${c_files[@]}"
     ;;
   verilator:run)
