@@ -1271,12 +1271,14 @@ place, each measured on the row or build named:
 * The runner's record of CPU time per row (``dv/test_times.txt``) holds
   every row, so the longest start first and no long row is left to the end.
 
-The runner's limit for one run is 900 CPU-seconds, not wall-clock seconds,
-with a wall-clock limit of four times that behind it. A loaded machine
-stretched unit-expand to 737 s of wall time for 241 CPU-seconds, which a
-900 s wall-clock limit nearly cut off. The longest row is now
+The runner's limit for one run is 1,500 CPU-seconds, not wall-clock
+seconds, with a wall-clock limit of four times that behind it. A loaded
+machine stretched unit-expand to 737 s of wall time for 241 CPU-seconds,
+which a 900 s wall-clock limit nearly cut off. The longest row is now
 ``top-spill_special``, which took 573 CPU-seconds in the run below and 809 in
-an earlier run of the same commit on a busier machine, close to the limit.
+an earlier run of the same commit on a busier machine. The limit was 900
+CPU-seconds until then, and it was raised so that a slower or busier
+machine does not end that row.
 
 .. list-table:: ``.ci/run`` on commit 054cebb, two cores
    :header-rows: 1

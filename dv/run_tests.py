@@ -319,7 +319,7 @@ def add_limit_arguments(parser):
     parser.add_argument("--build-jobs", type=int, default=0, help="compiler jobs of one build (default jobs/2)")
     parser.add_argument("--sim-threads", type=int, default=1,
                         help="simulator threads of one run (0: the simulator's own choice, one per core)")
-    parser.add_argument("--timeout", type=int, default=900, help="CPU seconds for one run per simulator thread")
+    parser.add_argument("--timeout", type=int, default=1500, help="CPU seconds for one run per simulator thread")
     parser.add_argument("--wall-timeout", type=int, default=0, help="wall-clock seconds for one run (default 4 x timeout)")
     parser.add_argument("--build-timeout", type=int, default=3600,
                         help="CPU seconds for one build per compile job; four times as many wall-clock seconds")
