@@ -1314,3 +1314,12 @@ between 8 and 16. Of ``make test``'s time, 1,132 CPU-seconds went to the two
 rows of spilled calls with more than 2,048 workspace limbs
 (``top-spill_outputs`` and ``top-spill_special``), which had joined CI just
 before this run.
+
+On all eight cores, ``.ci/run`` on commit 67219c1, whose tests are those of
+054cebb, passed in 24.5 minutes (1,471 s) on a fresh clone while another
+job's simulations kept one to two cores busy. Its steps took 13 s for
+``make lint``, 923 s and 6,437 CPU-seconds for ``make test``, 2 s for ``make
+elab``, 384 s and 1,562 CPU-seconds for ``make coverage``, 32 s for ``make
+formal`` and 97 s and 516 CPU-seconds for ``make mutants``, 8,640
+CPU-seconds in all. The test runner's limit was 900 CPU-seconds a run in
+both runs.

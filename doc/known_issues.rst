@@ -24,7 +24,7 @@ drained after a read error ended the job with ABORT, although the interface
 document gives such a job its own code. The mover now tells the sequencer of
 each error response as it arrives, and the command unit posts the failed
 job's code. The row passes, as does the same case on the full build
-(top-abort_failed in ``make test-release``) and with the abort written 0, 2
+(top-abort_failed) and with the abort written 0, 2
 and 300 cycles after the error beat.
 
 The hang that top-random-fault-s111 found (a read error on a
@@ -106,11 +106,11 @@ Targets
        24.1 ps (snk_dma, commit 6b9973c).
    * - Coverage
      - 90% of lines and branches
-     - Met. ``make coverage`` on commit fe656e9 gives 99.5% of lines (4,382
-       of 4,404) and 98.4% of branches (1,423 of 1,446) over every RTL file,
+     - Met. ``make coverage`` on commit 67219c1 gives 99.5% of lines (4,423
+       of 4,445) and 98.3% of branches (1,435 of 1,460) over every RTL file,
        merged from the Verilator rows of ``dv/tests.txt`` (unit tests and
-       top-level tests on both builds), and hits all 63 cover points. The lowest file is snk_seq_layer.sv at
-       89.7% of branches.
+       top-level tests on both builds), and hits all 63 cover points. The
+       lowest file is snk_seq_layer.sv at 89.7% of branches.
 
 Not built yet
 -------------
@@ -154,31 +154,16 @@ whole-block layout.
 Weaknesses
 ----------
 
-* The top-level tests run in Verilator from one build of the full top and
-  one of the reduced top. On an 8-core machine loaded about
-  five times over, those builds took 352 and 259 CPU-seconds, and the 39
-  Verilator rows 955 CPU-seconds in all, top-vl-keystream being the longest
-  at 168. The testbench's class ``snk_bench`` took about 120 of those
-  CPU-seconds in a profiled reduced build, because each register access of
-  a test expands the AXI4-Lite driver's task in place.
-* To keep CI near 9,000 CPU-seconds, 27 rows run only in ``make
-  test-release`` (listed in the test documentation, section Rows outside
-  CI). In CI the full build's key streaming, backpressure, strided and
-  depthwise layers and rotation sums, and the reduced build's backpressure,
+* Rows that repeat a CI row's test on another seed or in the other
+  simulator run only in ``make test-release`` (test documentation, section
+  Rows outside CI). In CI the full build's key streaming, backpressure,
+  standard and depthwise layers and rotation sums, and the reduced build's
+  backpressure,
   layers, rotation sum, full queue and busy Q-channel run in the simulator
-  only. The random test runs on four seeds and its fault variant on six.
-  The moved rows add no line, branch or cover point to ``make coverage``.
+  only.
 * A simulator run that reaches the runner's time limit while it compiles
   its C files leaves the compiler's temporary files in the top folder of the
   clone.
-* CI's time on two cores is not measured to the end. A run of ``.ci/run``
-  on commit a89618f pinned to two cores of the loaded build machine took
-  26 s for ``make lint`` and 2,951 s for ``make test`` before it was ended
-  with the shell that had started it. The last full run, on commit fe656e9
-  and six cores at a load of 20 to 34, passed in 3,512 s and used 12,554
-  CPU-seconds, which would take about 105 minutes on two busy cores against
-  the limit of 120. The aim of half an hour on eight cores is not met on
-  this loaded machine.
 * Synthesis lint (``make elab``) warns 42 times that registers behind a
   unit's clock gate read registers clocked on the same edge. The lint takes
   the clock gate as a black box. The wrapper's simulation model makes the
@@ -279,9 +264,8 @@ Weaknesses
   longer (3,721 cycles on average against 3,687), which points to more bank
   sharing. The cause has not been investigated.
 * Only the rows top-red-rotsum-strict, top-red-conv-strict and
-  top-conv-strict set ``SNK_RAM_STRICT_READ``, all three in the simulator,
-  and top-conv-strict only in ``make test-release``, outside CI. In
-  every other row, and in the coverage run, the flop arrays other than the key
+  top-conv-strict set ``SNK_RAM_STRICT_READ``, all three in the simulator.
+  In every other row, and in the coverage run, the flop arrays other than the key
   directory still return their last word after its valid cycle.
 * Only the scratchpad's testbench meets a sleeping bank on a port other than
   the mover's write port. The row top-red-sleep_compute aims at an NTT or
@@ -330,9 +314,6 @@ Weaknesses
   the error on the first beat of the context read and of the key directory
   read (not kept as rows) ended the setup before the abort, written 6 cycles
   after the error beat, reached the sequencer.
-* ``make coverage`` took 1,115 s of wall time and 3,222 CPU-seconds in the
-  run of ``.ci/run`` on commit fe656e9, on six cores of a loaded machine,
-  against an aim of 10 to 15 minutes.
 * The scratchpad's 128-way read return fits the period on a full-size
   floorplan only if its multiplexer is placed as a tree along the banks. In
   the same way the write crossbar's OR for each half-bank must be placed at
