@@ -151,6 +151,29 @@ The full build is synthesized and timed in units and parts but not laid
 out, because even the reduced build is past the 40,000 cells of a
 whole-block layout.
 
+The design of the streamed placement (microarchitecture document, section
+"Streamed placement", and the interface document's Capacity section) has
+these open points, found while its RTL was being written and not yet
+folded into the documents:
+
+* The plan spends the slots left after the base placement on its extras in
+  a fixed order, but the documents do not say whether the walk stops at the
+  first extra that does not fit or goes on to the next. For example, on the
+  full build at N = 2^15 a ROTSUM with n = 2, k = 1, dnum 1 and R = O = 9
+  has no room for a second ModDown target (18 slots) but has room for the
+  second digit buffer (1 slot). The choice changes cycle counts, not bits.
+* The first keyed group parks its digits whenever H > 1, but when no later
+  group has a keyed rotation the parked digits are never read. For example,
+  a ROTSUM with R = 7, O = 8 and rotations {0, 0, 0, 0, 1, 2047, 3} runs
+  in two groups, and group 0's rotations are all by 0. The workspace formula
+  counts those limbs either way.
+* The cost of 128 regions leaves out the ``block`` bit of each operand. The
+  160 pending micro-ops carry 960 such bits, so the dispatcher grows by about
+  1,000 flops more than the section's estimate.
+* The interface document gives no outcome for ROTSUM outputs that overlap
+  each other, and only the microarchitecture document says that an output
+  may overlap the input.
+
 Weaknesses
 ----------
 
