@@ -323,12 +323,16 @@ Weaknesses
   The fault rows of the random test also make the DR-15 case and an AXI_WR
   record at the top level on the full build (seeds 106 and 135), in the
   simulator only.
-* 22 lines and 23 branches are hit by no test, all listed in
-  ``build/coverage/uncovered.txt`` after ``make coverage``. Most are in the
-  sequencer: the expander's stop checks in the states between a layer's
-  calls (an abort landing there), the layer walker's WkFinal step, its
-  CAPACITY for more groups than one call can output, and its own field
-  check, which the command unit's check always meets first from the ports.
+* 22 lines and 25 branches are hit by no test in ``make coverage``, and the
+  test documentation (section Unreached lines and branches) gives each with
+  its reason. Most are in the sequencer's handling of layer errors and
+  stops: the layer walker's shape and workspace checks, its field check,
+  which the command unit's check always meets first from the ports, its
+  WkFinal step, and the expander's stop checks in the states between a
+  layer's calls. The layer_errors, layer_limits and layer_axi_error rows
+  are written for several of these but run only in the simulator, which
+  counts no coverage. No reason is known for four points, at a layer call
+  whose plan fails and at a conversion table too large for its packed slot.
   The expander's rule that a setup read's error wins over an abort that
   reaches it before the setup is done is reached only in the expander's unit
   test (rows unit-expand, unit-expand-vl and unit-expand-64), which aborts
