@@ -59,6 +59,11 @@ def barrett(x, q):
     return r
 
 
+def is_above_half(v, s):
+    """Whether the canonical residue v of s centres to v - s."""
+    return v > (s - 1) // 2
+
+
 def bump(stats, key, value):
     stats[key] = max(stats.get(key, value), value)
 
@@ -81,7 +86,7 @@ def definition(conv, column):
     total = 0
     for s in conv.sources:
         v = conv.lanes(s, column[s])
-        centred = v - s if v > (s - 1) // 2 else v
+        centred = v - s if is_above_half(v, s) else v
         total += centred * (conv.product // s)
     return total % conv.target
 
@@ -97,7 +102,7 @@ def split_words(conv, column, order, stats):
         operand = partial + (v % t) * conv.hat[s]
         bump(stats, "operand_over_square", operand - t * t)
         partial = barrett(operand, t)
-        if v > (s - 1) // 2:
+        if is_above_half(v, s):
             centring = (centring + conv.product_mod) % t
     return (partial - centring) % t
 
@@ -109,7 +114,7 @@ def split_count(conv, column, order, stats):
     for s in order:
         v = conv.lanes(s, column[s])
         partial = barrett(partial + (v % t) * conv.hat[s], t)
-        count += v > (s - 1) // 2
+        count += is_above_half(v, s)
     bump(stats, "count", count)
     return (partial - barrett(count * conv.product_mod, t)) % t
 
@@ -120,7 +125,7 @@ def split_folded(conv, column, order, stats):
     partial = 0
     for s in order:
         v = conv.lanes(s, column[s])
-        term = (v - s if v > (s - 1) // 2 else v) % t
+        term = (v - s if is_above_half(v, s) else v) % t
         partial = barrett(partial + term * conv.hat[s], t)
     return partial
 
@@ -135,7 +140,7 @@ def split_unreduced_source(conv, column, order, stats):
         bump(stats, "raw_operand", operand)
         bump(stats, "raw_over_square", operand - t * t)
         partial = barrett(operand, t)
-        if v > (s - 1) // 2:
+        if is_above_half(v, s):
             centring = (centring + conv.product_mod) % t
     return (partial - centring) % t
 
@@ -147,7 +152,7 @@ def split_wide(conv, column, order, stats):
     for s in order:
         v = conv.lanes(s, column[s])
         partial += (v % t) * conv.hat[s]
-        if v > (s - 1) // 2:
+        if is_above_half(v, s):
             centring += conv.product_mod
     bump(stats, "wide_partial", partial)
     bump(stats, "wide_centring", centring)
@@ -165,7 +170,7 @@ def split_count_five_bits(conv, column, order, stats):
     for s in order:
         v = conv.lanes(s, column[s])
         partial = barrett(partial + (v % t) * conv.hat[s], t)
-        count = (count + (v > (s - 1) // 2)) % 32
+        count = (count + is_above_half(v, s)) % 32
     return (partial - count * conv.product_mod) % t
 
 
@@ -176,7 +181,7 @@ def split_centring_in_one_word(conv, column, order, stats):
     for s in order:
         v = conv.lanes(s, column[s])
         partial = barrett(partial + (v % t) * conv.hat[s], t)
-        if v > (s - 1) // 2:
+        if is_above_half(v, s):
             centring = (centring + conv.product_mod) % (1 << WORD_BITS)
     return (partial - centring) % t
 
@@ -188,7 +193,7 @@ def split_constants_by_position(conv, column, order, stats):
     for position, s in enumerate(order):
         v = conv.lanes(s, column[s])
         partial = barrett(partial + (v % t) * conv.hat[conv.sources[position]], t)
-        if v > (s - 1) // 2:
+        if is_above_half(v, s):
             centring = (centring + conv.product_mod) % t
     return (partial - centring) % t
 
@@ -355,7 +360,7 @@ def mismatches(model, split, name, order):
 
 
 def above_half(conv, col):
-    return [s for s in conv.sources if conv.lanes(s, col[s]) > (s - 1) // 2]
+    return [s for s in conv.sources if is_above_half(conv.lanes(s, col[s]), s)]
 
 
 def test_five_bit_count_fails_with_32_sources_above_half(model):
