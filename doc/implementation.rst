@@ -88,26 +88,22 @@ and the NTT unit) shows a miss of several nanoseconds there that is not a
 logic depth. CPU time and peak memory are those of synthesis alone, as its log
 gives them, with two threads on the shared build machine.
 
-snk_cmd, snk_seq and snk_dma were synthesized from commit 496593c, which
-holds their changes for a transfer error that comes before an abort.
-snk_spad_port and snk_spad_xbar were synthesized from commit b4464fc, whose
-scratchpad sources are those of the current commit, and snk_spad_bank from
-503310e. The other rows were synthesized from the RTL of commit 85c30ef
-(snk_spad_arb from ee6722a). Synthesis at commit 503310e gave the same
-netlists for those rows, byte for byte, and so does synthesis of
-snk_spad_bank and snk_spad_arb at commit b4464fc, which changed only the port
-queue and the launch registers. The sources of snk_ntt, snk_lanes, snk_auto,
-snk_bconv and snk_pwr have not changed since commit 85c30ef.
+Every row was synthesized from the RTL of commit 7202818, the RTL of this
+release, with that commit's constraints and scripts, by the targets of ``make
+synth`` run two at a time on two cores of the shared build machine. They took
+52 minutes of wall time in all. The rows of snk_cmd, snk_pwr and
+snk_spad_bank came out with the same cells and slacks as at their earlier
+commits. The other units' sources, or the package that they all import, have
+changed since. In the full build the package's scratchpad row fields grew
+from 16 to 18 bits, so that they cover the scratchpad at the narrowest lane
+count, and every unit that carries a scratchpad row address was built again.
 
 The crossbar part's timing step reads the netlist and both of the bank's
-timing models, and its STA figures took 1,531 s of CPU time, 27 minutes of
-wall time and 12.2 GB on commit f782bf2, whose scratchpad sources are those
-of b4464fc. A first run on the same netlist was ended from outside after
-767 s of CPU time, still in its first slack computation, to free memory for
-a layout's proof. The timer's time grows much faster than the number of
-input ports that carry an input delay, and the part has 18,854 port bits.
-Only the synthesis report of the part's paths was cut short, to free memory
-for the timing step.
+timing models. It ran twice on the netlist of commit 7202818, with the same
+figures. Each run took 11.6 GB and 14 to 16 minutes of wall time, and the
+second, timed on its own, 937 s of CPU time. The timer's time grows much
+faster than the number of input ports that carry an input delay, and the part
+has 18,854 port bits.
 
 .. list-table:: Full build, pre-layout (ps)
    :header-rows: 1
@@ -124,7 +120,7 @@ for the timing step.
      - CPU time (s)
      - Peak memory (MB)
    * - snk_cmd
-     - 496593c
+     - 7202818
      - 40,980
      - 0
      - 24
@@ -132,32 +128,32 @@ for the timing step.
      - -34.7
      - 758.3
      - -33.6
-     - 8.9
+     - 9.4
      - 285
    * - snk_seq
-     - 496593c
-     - 330,629
+     - 7202818
+     - 326,546
      - 16
-     - 94
-     - 177.4
+     - 25
+     - 164.9
      - -80.0
-     - 856.8
+     - 854.8
      - -80.0
-     - 188
-     - 1,730
+     - 116
+     - 1,814
    * - snk_dma
-     - 496593c
-     - 144,226
+     - 7202818
+     - 148,880
      - 0
-     - 3
-     - 192.3
-     - -24.2
-     - 706.5
-     - -29.0
-     - 42
-     - 782
+     - 12
+     - 218.6
+     - -25.8
+     - 759.2
+     - -29.9
+     - 37
+     - 853
    * - snk_spad_bank
-     - 503310e
+     - 7202818
      - 21,202
      - 20
      - 220
@@ -165,87 +161,87 @@ for the timing step.
      - -27.1
      - 926.1
      - -39.6
-     - 9.7
-     - 270
+     - 7.7
+     - 268
    * - snk_spad_port
-     - b4464fc
-     - 16,832
+     - 7202818
+     - 16,835
      - 0
      - 414
-     - 610.0
+     - 636.2
      - -25.0
      - 828.2
      - -29.8
-     - 3.8
-     - 171
+     - 3.7
+     - 139
    * - snk_spad_arb
-     - ee6722a
-     - 2,459
+     - 7202818
+     - 2,488
      - 0
      - 8
-     - 163.4
+     - 164.0
      - -26.7
-     - 512.5
+     - 500.8
      - -30.5
-     - 3.8
-     - 83
+     - 3.9
+     - 88
    * - snk_spad_xbar
-     - b4464fc
-     - 673,320
+     - 7202818
+     - 674,274
      - 0
-     - 94
+     - 109
      - 117.7
-     - -19.3
-     - 647.4
-     - -27.7
-     - 685
-     - 7,561
+     - -27.1
+     - 827.2
+     - -30.5
+     - 632
+     - 6,856
    * - snk_ntt
-     - 85c30ef
-     - 657,136
+     - 7202818
+     - 655,235
      - 168
-     - 79
-     - -2,578.2
+     - 12
+     - -2,686.1
      - -19.8
-     - 64.4
-     - -42.4
-     - 368
-     - 3,402
+     - 48.9
+     - -40.6
+     - 331
+     - 3,428
    * - snk_lanes
-     - 85c30ef
-     - 592,837
+     - 7202818
+     - 592,990
      - 168
-     - 31
-     - -2,772.0
-     - -19.3
-     - 177.2
+     - 2
+     - -2,813.6
+     - -20.4
+     - 156.4
      - -39.6
-     - 316
-     - 2,965
+     - 232
+     - 3,079
    * - snk_auto
-     - 85c30ef
-     - 77,129
+     - 7202818
+     - 78,157
      - 0
-     - 534
+     - 612
      - 815.1
      - -46.0
      - 827.2
      - -39.2
-     - 39
-     - 521
+     - 29
+     - 513
    * - snk_bconv
-     - 85c30ef
-     - 568,811
+     - 7202818
+     - 571,804
      - 168
-     - 17
-     - -2,818.2
-     - -19.3
-     - 149.4
-     - -47.0
-     - 320
-     - 2,695
+     - -2
+     - -2,771.7
+     - -27.0
+     - 177.6
+     - -46.8
+     - 297
+     - 2,722
    * - snk_pwr
-     - 85c30ef
+     - 7202818
      - 490
      - 0
      - 504
@@ -253,20 +249,36 @@ for the timing step.
      - -38.2
      - 732.3
      - -35.2
-     - 0.4
+     - 0.3
      - 80
 
-Every unit and part meets 450 MHz at the slow corner by the estimate, and
-the crossbar part by its STA too, with 117.7 ps at WC. The NTT
-unit, the lanes and the converter came out cell for cell as at their last
-RTL changes (commits 7f1ee2b and a526101), with the same figures. The
-sequencer has grown from 139,145 cells at commit e65341b to 330,629, because
-the dispatcher's queues are now 32 deep. The mover's
-margin fell from 26 ps at commit 503310e to 3 ps at commit 496593c on the
-same kind of path, from its write buffer's control registers to
-``m_axi_wdata``. Its two new error registers are not on it. The margins of the
-datapath units are small because synthesis trades any spare time for area, and
-it reports that a build for speed would leave some 600 ps in each of them.
+Every unit and part but the converter meets 450 MHz at the slow corner by the
+estimate, and the crossbar part by its STA too, with 117.7 ps at WC. The
+converter misses by 2 ps. Its latest path is of the same kind as at commit
+85c30ef, where it had 17 ps to spare, and runs from the table coefficient
+``x2_coeff[20]`` to ``g_lane[15].g_follow.u_modmul.s1_hi[53]``. The
+converter's own RTL has not changed since that commit, but synthesis draws the
+cells anew after any change of its input text, here the wider row fields, and
+a latest path can then move by tens of picoseconds either way. The NTT unit
+fell from 79 to 12 ps and the lanes from 31 to 2 ps in the same way. The
+margins of the datapath units are small because synthesis trades any spare
+time for area.
+
+A build of the converter for speed (``SYNTH_GOAL=speed`` on its target) meets
+the clock easily, at a period of 1,377 ps, but takes 858,574 cells and 27%
+more area (128,114 against 100,893), for a miss of 0.1% that lies well inside
+the 3% by which synthesis says a layout parts from its estimate. It is not
+kept. Synthesis at a higher effort kept its default netlist, byte for byte,
+and the best of four builds from other seeds still missed by under 1 ps.
+
+The sequencer came to 326,546 cells with 25 ps to spare, on a path in the
+expander from the layer setup (``u_expand.u_setup.cfg[327]``) to
+``u_expand.u_ks.weight_limb_offset[36]``. The mover drives its write data,
+strobes, last and read ready from registers now, so the path to
+``m_axi_wdata`` that left it 3 ps at commit 496593c is gone. Its latest path
+runs from the unpacker's fill count (``u_unpack.fill[11]``) to the output
+``pwr.mem_active``, with 12 ps to spare.
+
 Earlier, at commit e65341b, the NTT unit missed by 163 ps, the lanes by 245 ps
 and the converter by 186 ps. The multiplier's final subtractions and the
 converter's p - t sum have since been split at bit 18, so that no carry chain
@@ -274,28 +286,28 @@ after the quotient estimate is longer than about 20 bits, and the NTT unit
 registers its decoded pass and rebalances the butterfly stages.
 
 The latest paths of the three large datapath units start at a register whose
-value every lane shares (a mode bit of the butterflies, mu, or the converter's
-table coefficient). Synthesis merges the per-lane copies of such a register
-into one, so the path crosses a buffer tree to all 64 lanes (32 butterflies in
-the NTT unit) before it enters a multiplier.
+value every lane shares (mu in the NTT unit, the prime q in the lanes, or the
+converter's table coefficient). Synthesis merges the per-lane copies of such a
+register into one, so the path crosses a buffer tree to all 64 lanes (32
+butterflies in the NTT unit) before it enters a multiplier.
 
-.. list-table::
+.. list-table:: Latest paths by the estimate, ``make synth`` on commit 7202818
    :header-rows: 1
 
    * - Unit
      - Latest path
      - Estimate (ps)
    * - snk_ntt
-     - ``g_butterfly[0].u_butterfly.u_lane_mul.side_pipe[7][1]`` to
-       ``g_butterfly[11].u_butterfly.u_base_mul.s1_lo[53]``
-     - 79
+     - ``g_butterfly[0].u_butterfly.u_base_mul.s2_mu[1]`` to
+       ``g_butterfly[27].u_butterfly.u_lane_mul.s3_lo[54]``
+     - 12
    * - snk_lanes
-     - ``u_datapath.g_lane[0].g_lead.u_modmul.s2_mu[3]`` to
-       ``u_datapath.g_lane[36].g_follow.u_modmul.s3_lo[55]``
-     - 31
+     - ``u_datapath.g_lane[0].g_lead.u_modmul.s4_q[2]`` to
+       ``u_datapath.g_lane[33].g_follow.u_modmul.s5_lo[37]``
+     - 2
    * - snk_bconv
-     - ``x2_coeff[2]`` to ``g_lane[23].g_follow.u_modmul.s1_lo[53]``
-     - 17
+     - ``x2_coeff[20]`` to ``g_lane[15].g_follow.u_modmul.s1_hi[53]``
+     - -2
 
 Full-build scratchpad in parts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -345,12 +357,13 @@ a bank.
 Each corner's model is written by a timer run of its own, with only that
 corner's libraries loaded. With both corners loaded, the BC model came out
 late by a constant on every arc (42 ps on the bank's ``ready``, 197 ps on an
-arbiter path), which would hide a hold miss at BC. A model of the bank takes
-about 7.5 minutes of CPU time. The timer's time grows much faster than the
-number of input ports that carry an input delay. In a test netlist of flops,
-4,000 such ports took 5 s and 8,000 took 31 to 41 s, against 0.6 s with no
-input delay. The bank has 18,699 input ports, nearly all of them the write
-data of the eight launch rows, and the crossbar part has 18,854 port bits.
+arbiter path), which would hide a hold miss at BC. A model of the bank took
+about 4.6 minutes of wall time at each corner on commit 7202818. The timer's
+time grows much faster than the number of input ports that carry an input
+delay. In a test netlist of flops, 4,000 such ports took 5 s and 8,000 took 31
+to 41 s, against 0.6 s with no input delay. The bank has 18,699 input ports,
+nearly all of them the write data of the eight launch rows, and the crossbar
+part has 18,854 port bits.
 
 On the RTL of commit ee6722a the crossbar part held the write crossbar,
 which ORed the four writers into an array indexed by target, one writer and
@@ -1214,115 +1227,99 @@ Continuous integration
 CI runs ``.ci/run`` on a fresh clone: ``make lint``, ``make test`` with the
 simulator's rows, ``make elab``, ``make coverage`` with every Verilator row
 of ``dv/tests.txt``, ``make formal`` and ``make mutants``. It must pass within
-120 minutes on a machine with two cores, and the script prints the wall and
-CPU time of each step, so every CI log shows where the time went.
+120 minutes on a machine with two cores, and we aim at 80. The script prints
+the wall and CPU time of each step, so every CI log shows where the time went.
 
 On two cores the wall time is about half the CPU time, because the test
-runner, the coverage run, the proofs and the mutants each keep every core
-busy. We therefore cut the CPU time, in this order:
+runner, the coverage run, the proofs and the mutants each keep both cores
+busy. We therefore cut CPU time and kept every test, row and check. A row of
+``make test-release`` only repeats the test of a CI row on another seed or in
+the other simulator, and the test documentation lists them. These cuts are in
+place, each measured on the row or build named:
 
-* Each simulator run gets one thread. The simulator starts a thread per
-  core in every run, and with one run per core those threads only contend
-  (104 CPU-seconds on one thread and 140 on eight for the reduced build's
-  strided layer).
+* Each simulator run gets one simulation thread and one compiler thread. The
+  simulator starts a thread per core otherwise, and with one run per core
+  those threads only contend (the reduced build's strided layer took 104
+  CPU-seconds on one thread and 140 on eight).
 * The test runner counts the cores of its own CPU set, so a run pinned to
-  two cores starts two jobs and not one per core of the machine.
-* The model's self-checks run once in ``make test-model`` instead of twice.
-* The unit builds whose rows run for a second are compiled at -O0 for
-  coverage, which halves them (unit-cmd from 242 to 119 CPU-seconds).
-* 27 rows that repeat a CI row's test on another seed or in the other
-  simulator moved to ``make test-release``. Without them the coverage data
-  has the same totals and cover points. The test documentation lists them.
+  two cores starts two jobs.
+* The model's self-checks run once, inside ``make test-model``, which runs
+  beside the simulator's rows.
+* The C files of a build are compiled once into a library that each of its
+  runs loads, which saves about 2 of the 4 CPU-seconds of a short top-level run.
+* Verilator compiles the code that runs once at -O0 (409 CPU-seconds of the
+  full top's build at -O1, 44 at -O0). A build whose rows take under a tenth
+  of its compile time is compiled at -O0 throughout (the coverage build of
+  unit-cmd from 242 to 119 CPU-seconds).
+* The testbenches run their register accesses in class methods, which
+  Verilator does not copy into every call site (the coverage build of
+  unit-cmd took 58 CPU-seconds instead of 109).
+* The expander test model reduces without dividing (unit-expand from 136 to
+  94 CPU-seconds).
+* The fault seeds in CI are the cheapest that draw each fault kind. The full
+  build's seeds 100, 111 and 134 (483 CPU-seconds) went to ``make
+  test-release`` and the reduced build's seeds 103 and 123 (156) came in.
+* The scratchpad checker compares whole rows outside its properties, which no
+  longer sample rows of every port on every cycle (the full build's depthwise
+  layer from 68 to 41 CPU-seconds).
+* The sequencer checker works out its hazard flags only after its model
+  changes (the reduced build's depthwise layer from 42 to 38 CPU-seconds).
+* ``make mutants`` takes the pass of each catching test in ``make test`` on
+  the same tree instead of running it once more, which saves unit-expand's
+  79 CPU-seconds. In the run below the CI log in the top folder still counted
+  as a change of the checkout, so unit-expand ran again.
+* The runner's record of CPU time per row (``dv/test_times.txt``) holds
+  every row, so the longest start first and no long row is left to the end.
 
-The runner's limit for one run is 900 CPU-seconds, not wall-clock seconds,
-with a wall-clock limit of four times that behind it. A loaded machine
-stretched unit-expand to 737 s of wall time for 241 CPU-seconds, which the
-old 900 s wall-clock limit nearly cut off.
+The runner's limit for one run is 1,500 CPU-seconds, not wall-clock
+seconds, with a wall-clock limit of four times that behind it. A loaded
+machine stretched unit-expand to 737 s of wall time for 241 CPU-seconds,
+which a 900 s wall-clock limit nearly cut off. The longest row is now
+``top-spill_special``, which took 573 CPU-seconds in the run below and 809 in
+an earlier run of the same commit on a busier machine. The limit was 900
+CPU-seconds until then, and it was raised so that a slower or busier
+machine does not end that row.
 
-The table compares the last CI run before these changes (commit 85a686d,
-eight cores, loaded by synthesis, layout and gate-level runs) with the
-measurements on two cores.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 30 30 20
-
-   * - Step
-     - CPU-seconds before (8 cores)
-     - CPU-seconds after (2 cores)
-     - Wall time on 2 cores
-   * - ``make lint``
-     - 23 (Verilator's own report)
-     - 25
-     - 26 s
-   * - ``make test``
-     - 7,902 in the runner's builds and rows, and the model checks
-     - 5,064, of which 4,866 in the runner's builds and rows
-     - 2,951 s
-   * - ``make elab``
-     - not recorded
-     - 3
-     - 4 s
-   * - ``make coverage``
-     - 5,328
-     - 2,596
-     - 1,495 s
-   * - ``make formal``
-     - not recorded (about 3 minutes of wall time at -j8)
-     - not measured on two cores
-     - not measured
-   * - ``make mutants``
-     - not recorded (465 s of wall time at 8 jobs)
-     - not measured on two cores
-     - not measured
-   * - Whole run
-     - 3,331 s of wall time on eight cores
-     - not finished on two cores
-     - not finished
-
-All runs on two cores were pinned to two cores of the 8-core build machine
-while other jobs loaded it with 8 to 30 runnable processes, so their wall
-times are longer than on a quiet 2-core machine. ``make coverage`` ran on
-its own on commit a89618f, and the other steps in one run of ``.ci/run``
-on a fresh clone of the same commit, where all 90 simulator rows of ``make
-test`` passed while the machine's load stood at 12 to 42. Formal, mutants
-and the whole run had not finished when that run was ended, at 3,159 s,
-with the shell that had started it.
-
-The last run of ``.ci/run`` on a fresh clone of commit fe656e9, which holds
-the tests added for the release (about 720 CPU-seconds of simulator rows),
-passed in 3,512 s of wall time pinned to six cores of the build machine at a
-load of about 20 to 34.
-
-.. list-table:: ``.ci/run`` on commit fe656e9, six cores
+.. list-table:: ``.ci/run`` on commit 054cebb, two cores
    :header-rows: 1
 
    * - Step
      - Wall time
      - CPU-seconds
    * - ``make lint``
-     - 23 s
-     - 24
+     - 12 s
+     - 17
    * - ``make test``
-     - 1,569 s
-     - 7,016
+     - 3,045 s
+     - 6,066
    * - ``make elab``
-     - 3 s
-     - 3
+     - 2 s
+     - 2
    * - ``make coverage``
-     - 1,115 s
-     - 3,222
+     - 657 s
+     - 1,308
    * - ``make formal``
-     - 102 s
-     - 149
+     - 58 s
+     - 102
    * - ``make mutants``
-     - 672 s
-     - 2,140
+     - 259 s
+     - 513
    * - Whole run
-     - 3,512 s
-     - 12,554
+     - 4,051 s
+     - 8,007 in the six steps
 
-Its 12,554 CPU-seconds would take about 105 minutes on two cores kept busy,
-under the 120-minute limit but with little margin. The load inflates CPU
-time: the 90 simulator rows that the two-core run and this one share took
-6,017 CPU-seconds here and 4,844 there.
+The run passed in 67.5 minutes on a fresh clone, pinned to two cores of the
+8-core build machine (``taskset -c 0,1``) while other jobs kept its load
+between 8 and 16. Of ``make test``'s time, 1,132 CPU-seconds went to the two
+rows of spilled calls with more than 2,048 workspace limbs
+(``top-spill_outputs`` and ``top-spill_special``), which had joined CI just
+before this run.
+
+On all eight cores, ``.ci/run`` on commit 67219c1, whose tests are those of
+054cebb, passed in 24.5 minutes (1,471 s) on a fresh clone while another
+job's simulations kept one to two cores busy. Its steps took 13 s for
+``make lint``, 923 s and 6,437 CPU-seconds for ``make test``, 2 s for ``make
+elab``, 384 s and 1,562 CPU-seconds for ``make coverage``, 32 s for ``make
+formal`` and 97 s and 516 CPU-seconds for ``make mutants``, 8,640
+CPU-seconds in all. The test runner's limit was 900 CPU-seconds a run in
+both runs.

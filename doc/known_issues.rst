@@ -24,7 +24,7 @@ drained after a read error ended the job with ABORT, although the interface
 document gives such a job its own code. The mover now tells the sequencer of
 each error response as it arrives, and the command unit posts the failed
 job's code. The row passes, as does the same case on the full build
-(top-abort_failed in ``make test-release``) and with the abort written 0, 2
+(top-abort_failed) and with the abort written 0, 2
 and 300 cycles after the error beat.
 
 The hang that top-random-fault-s111 found (a read error on a
@@ -61,24 +61,30 @@ Targets
        the arrays now sleep three cycles after the request).
    * - Accuracy
      - 2^-20 mean, 2^-16 maximum
-     - Met by ``make accuracy`` at commit ee6722a: 2^-24.17 mean and
-       2^-21.72 maximum against NumPy, in a run of 45,003,531 cycles with
-       read data on 48.4% of them, which took 153 minutes in the simulator on
-       a loaded machine. The RTL changed after that commit in the mover's
-       flush, in where the scratchpad picks its write data and how its port
-       queue pops, and in how a transfer error meets an abort. Of the rows
-       of ``make test`` run by ``.ci/run`` on commits 85a686d and fe656e9,
-       84 gave the same records and cycles, and the six that differ inject bus
-       errors. Twelve top-level rows had given the same records and cycles on
-       ee6722a and 503310e, whose RTL is that of 85a686d. A run of ``make
-       accuracy`` on commit b4464fc, on a core shared with synthesis, reached
-       the target's wall-clock limit of four hours before its job finished.
+     - Met by ``make accuracy`` at commit 6233cad, whose RTL is the
+       current one: 2^-24.17 mean and 2^-21.72 maximum against NumPy, in a
+       run of 45,008,826 cycles with read data on 48.4% of them, which took
+       152 minutes in the simulator on one core of a loaded machine. Its
+       make process was ended by a signal from another job after 89 minutes,
+       the simulation ran on to its end, and the target's last step was run
+       by hand on its dump.
    * - Core clock, 450 MHz on ASAP7
      - no negative slack
-     - Met by the synthesis estimate for every unit of the full build and
-       every part of the scratchpad (``make synth``, figures and commits in
-       the implementation document). The full build is not laid out. With
-       the grant and the bank's ready registered, the write data picked in
+     - Missed by the converter (snk_bconv) by 2 ps of the synthesis
+       estimate on commit 7202818, from the table coefficient ``x2_coeff``
+       to the first stage of a lane's multiplier, and met by every other
+       unit and part of the full build (``make synth``, figures in the
+       implementation document). The converter's RTL has not changed since
+       commit 85c30ef, which met by 17 ps, but the package's row fields
+       grew and synthesis built another netlist. Two attempts without an RTL
+       change did not close it at an acceptable cost. A build for speed
+       meets with 845 ps to spare but takes 50% more cells and 27% more
+       area, and a higher synthesis effort gave the same netlist. The best
+       of four builds from other seeds missed by under 1 ps. The fix
+       belongs in the RTL, for example a copy of ``x2_coeff`` for each group
+       of lanes, so that the shared register no longer drives all 64 lanes
+       through one buffer tree. The full build is not laid out. With the
+       grant and the bank's ready registered, the write data picked in
        each bank and the port queues popped by pointer, the grant path's four
        segments fit on a full-size floorplan by the wire estimate (``make
        synth-spad-join``): 841 ps from a port queue to a launch register,
@@ -93,17 +99,18 @@ Targets
        violation, no negative slack at WC and BC, and every routed netlist
        proved equal to its RTL (``make pnr``). The sequencer is laid out and
        proved as its expander and dispatcher, from reset, and the two join at
-       WC with 339.2 ps to spare without the wire between them. snk_spad, on
-       its own macro placement, closes with 75.7 ps of setup at WC and
-       21.2 ps of hold at BC. The least setup slack at WC is 49.2 ps
-       (snk_bconv).
+       WC with 88.0 ps to spare without the wire between them. snk_spad, on
+       its own macro placement, closes with 59.6 ps of setup at WC and
+       25.6 ps of hold at BC. The least setup slack at WC is 32.7 ps
+       (snk_seq_expand, commit 7202818) and the least hold slack at BC
+       24.1 ps (snk_dma, commit 6b9973c).
    * - Coverage
      - 90% of lines and branches
-     - Met. ``make coverage`` on commit fe656e9 gives 99.5% of lines (4,382
-       of 4,404) and 98.4% of branches (1,423 of 1,446) over every RTL file,
+     - Met. ``make coverage`` on commit 67219c1 gives 99.5% of lines (4,423
+       of 4,445) and 98.3% of branches (1,435 of 1,460) over every RTL file,
        merged from the Verilator rows of ``dv/tests.txt`` (unit tests and
-       top-level tests on both builds), and hits all 63 cover points. The lowest file is snk_seq_layer.sv at
-       89.7% of branches.
+       top-level tests on both builds), and hits all 63 cover points. The
+       lowest file is snk_seq_layer.sv at 89.7% of branches.
 
 Not built yet
 -------------
@@ -144,34 +151,42 @@ The full build is synthesized and timed in units and parts but not laid
 out, because even the reduced build is past the 40,000 cells of a
 whole-block layout.
 
+The design of the streamed placement (microarchitecture document, section
+"Streamed placement", and the interface document's Capacity section) has
+these open points, found while its RTL was being written and not yet
+folded into the documents:
+
+* The plan spends the slots left after the base placement on its extras in
+  a fixed order, but the documents do not say whether the walk stops at the
+  first extra that does not fit or goes on to the next. For example, on the
+  full build at N = 2^15 a ROTSUM with n = 2, k = 1, dnum 1 and R = O = 9
+  has no room for a second ModDown target (18 slots) but has room for the
+  second digit buffer (1 slot). The choice changes cycle counts, not bits.
+* The first keyed group parks its digits whenever H > 1, but when no later
+  group has a keyed rotation the parked digits are never read. For example,
+  a ROTSUM with R = 7, O = 8 and rotations {0, 0, 0, 0, 1, 2047, 3} runs
+  in two groups, and group 0's rotations are all by 0. The workspace formula
+  counts those limbs either way.
+* The cost of 128 regions leaves out the ``block`` bit of each operand. The
+  160 pending micro-ops carry 960 such bits, so the dispatcher grows by about
+  1,000 flops more than the section's estimate.
+* The interface document gives no outcome for ROTSUM outputs that overlap
+  each other, and only the microarchitecture document says that an output
+  may overlap the input.
+
 Weaknesses
 ----------
 
-* The top-level tests run in Verilator from one build of the full top and
-  one of the reduced top. On an 8-core machine loaded about
-  five times over, those builds took 352 and 259 CPU-seconds, and the 39
-  Verilator rows 955 CPU-seconds in all, top-vl-keystream being the longest
-  at 168. The testbench's class ``snk_bench`` took about 120 of those
-  CPU-seconds in a profiled reduced build, because each register access of
-  a test expands the AXI4-Lite driver's task in place.
-* To keep CI near 9,000 CPU-seconds, 27 rows run only in ``make
-  test-release`` (listed in the test documentation, section Rows outside
-  CI). In CI the full build's key streaming, backpressure, strided and
-  depthwise layers and rotation sums, and the reduced build's backpressure,
+* Rows that repeat a CI row's test on another seed or in the other
+  simulator run only in ``make test-release`` (test documentation, section
+  Rows outside CI). In CI the full build's key streaming, backpressure,
+  standard and depthwise layers and rotation sums, and the reduced build's
+  backpressure,
   layers, rotation sum, full queue and busy Q-channel run in the simulator
-  only. The random test runs on four seeds and its fault variant on six.
-  The moved rows add no line, branch or cover point to ``make coverage``.
+  only.
 * A simulator run that reaches the runner's time limit while it compiles
   its C files leaves the compiler's temporary files in the top folder of the
   clone.
-* CI's time on two cores is not measured to the end. A run of ``.ci/run``
-  on commit a89618f pinned to two cores of the loaded build machine took
-  26 s for ``make lint`` and 2,951 s for ``make test`` before it was ended
-  with the shell that had started it. The last full run, on commit fe656e9
-  and six cores at a load of 20 to 34, passed in 3,512 s and used 12,554
-  CPU-seconds, which would take about 105 minutes on two busy cores against
-  the limit of 120. The aim of half an hour on eight cores is not met on
-  this loaded machine.
 * Synthesis lint (``make elab``) warns 42 times that registers behind a
   unit's clock gate read registers clocked on the same edge. The lint takes
   the clock gate as a black box. The wrapper's simulation model makes the
@@ -235,14 +250,14 @@ Weaknesses
   the build machine, which runs out of memory, so it is synthesized in parts
   (bank, port, arbiter, and the crossbar with the banks as black boxes).
 * The timing step of ``make synth`` for the scratchpad's crossbar part needs
-  12.2 GB and about 25 minutes of CPU time, because the timer's time grows
-  much faster than the number of input ports that carry an input delay, and
-  the part has 18,854 port bits. For the same reason the bank's timing model
-  takes about 7.5 minutes of CPU time for each corner.
-* The mover meets the clock in the full build by 3 ps of the synthesis
-  estimate at commit 496593c, on a path from its write buffer to
-  ``m_axi_wdata``. The full build is not laid out, so that margin is not
-  confirmed by a layout.
+  11.6 GB and about 16 minutes (937 s) of CPU time, because the timer's
+  time grows much faster than the number of input ports that carry an input
+  delay, and the part has 18,854 port bits. For the same reason the bank's timing model
+  takes about 4.6 minutes of wall time for each corner.
+* Some full-build margins are thin by the synthesis estimate at commit
+  7202818: the lanes 2 ps, and the NTT unit and the mover 12 ps (the mover
+  from ``u_unpack.fill`` to ``pwr.mem_active``). The full build is not laid
+  out, so these are not confirmed by a layout.
 * The random test (rows top-random-s* and top-red-random-s*) draws jobs at
   N = 2^12 only, to keep each row to a few minutes. Its draw is weighted by
   the model's own CAPACITY prediction, so four in five jobs that the model
@@ -272,9 +287,8 @@ Weaknesses
   longer (3,721 cycles on average against 3,687), which points to more bank
   sharing. The cause has not been investigated.
 * Only the rows top-red-rotsum-strict, top-red-conv-strict and
-  top-conv-strict set ``SNK_RAM_STRICT_READ``, all three in the simulator,
-  and top-conv-strict only in ``make test-release``, outside CI. In
-  every other row, and in the coverage run, the flop arrays other than the key
+  top-conv-strict set ``SNK_RAM_STRICT_READ``, all three in the simulator.
+  In every other row, and in the coverage run, the flop arrays other than the key
   directory still return their last word after its valid cycle.
 * Only the scratchpad's testbench meets a sleeping bank on a port other than
   the mover's write port. The row top-red-sleep_compute aims at an NTT or
@@ -309,12 +323,16 @@ Weaknesses
   The fault rows of the random test also make the DR-15 case and an AXI_WR
   record at the top level on the full build (seeds 106 and 135), in the
   simulator only.
-* 22 lines and 23 branches are hit by no test, all listed in
-  ``build/coverage/uncovered.txt`` after ``make coverage``. Most are in the
-  sequencer: the expander's stop checks in the states between a layer's
-  calls (an abort landing there), the layer walker's WkFinal step, its
-  CAPACITY for more groups than one call can output, and its own field
-  check, which the command unit's check always meets first from the ports.
+* 22 lines and 25 branches are hit by no test in ``make coverage``, and the
+  test documentation (section Unreached lines and branches) gives each with
+  its reason. Most are in the sequencer's handling of layer errors and
+  stops: the layer walker's shape and workspace checks, its field check,
+  which the command unit's check always meets first from the ports, its
+  WkFinal step, and the expander's stop checks in the states between a
+  layer's calls. The layer_errors, layer_limits and layer_axi_error rows
+  are written for several of these but run only in the simulator, which
+  counts no coverage. No reason is known for four points, at a layer call
+  whose plan fails and at a conversion table too large for its packed slot.
   The expander's rule that a setup read's error wins over an abort that
   reaches it before the setup is done is reached only in the expander's unit
   test (rows unit-expand, unit-expand-vl and unit-expand-64), which aborts
@@ -323,9 +341,6 @@ Weaknesses
   the error on the first beat of the context read and of the key directory
   read (not kept as rows) ended the setup before the abort, written 6 cycles
   after the error beat, reached the sequencer.
-* ``make coverage`` took 1,115 s of wall time and 3,222 CPU-seconds in the
-  run of ``.ci/run`` on commit fe656e9, on six cores of a loaded machine,
-  against an aim of 10 to 15 minutes.
 * The scratchpad's 128-way read return fits the period on a full-size
   floorplan only if its multiplexer is placed as a tree along the banks. In
   the same way the write crossbar's OR for each half-bank must be placed at

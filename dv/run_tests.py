@@ -65,6 +65,24 @@ def read_times(path):
     return times
 
 
+def clean_tree():
+    """Git tree id of this checkout when it has no changes, else None. An untracked file in
+    the top folder, such as the log of a CI run, does not count, because no test reads from there."""
+    try:
+        top = subprocess.run(["git", "rev-parse", "--show-toplevel"], cwd=ROOT, capture_output=True,
+                             text=True, check=True).stdout.strip()
+        status = subprocess.run(["git", "status", "--porcelain"], cwd=ROOT, capture_output=True,
+                                text=True, check=True).stdout
+        tree = subprocess.run(["git", "rev-parse", "HEAD^{tree}"], cwd=ROOT, capture_output=True,
+                              text=True, check=True).stdout.strip()
+    except (OSError, subprocess.CalledProcessError):
+        return None
+    changes = [line for line in status.splitlines() if not (line.startswith("?? ") and "/" not in line[3:])]
+    if pathlib.Path(top).resolve() != ROOT or changes:
+        return None
+    return tree
+
+
 def build_words(words):
     """The words of a row that select its build: C files, parameters and defines."""
     return [word for word in words if not word.startswith("+") or word.startswith("+define+")]
@@ -169,6 +187,9 @@ class Runner:
         self.results = {}
         self.measured = {}
         self.passed = self.failed = self.expected = 0
+        # A passing row of an unchanged checkout names its tree, so that the mutant runs
+        # can take it in place of running the same test on the same tree again
+        self.tree = clean_tree()
 
         configs = {}
         for row in rows:
@@ -252,6 +273,8 @@ class Runner:
         folder = self.build / name
         folder.mkdir(parents=True, exist_ok=True)
         log = folder / "run.log"
+        stamp = folder / "tree"
+        stamp.unlink(missing_ok=True)
         start = time.time()
         if config.state != "built":
             log.write_text(f"build of {config.label} failed, see {config.log}\n")
@@ -266,6 +289,8 @@ class Runner:
             code, cpu = run_logged(command, log, self.args.wall_timeout, env, cpu_limit)
             output = log.read_text(errors="replace")
             ok = code == 0 and bool(PASS_PATTERN.search(output)) and not FAIL_PATTERNS.search(output)
+        if ok and self.tree:
+            stamp.write_text(self.tree + "\n")
         self.report(name, ok, time.time() - start, cpu, log)
 
     def report(self, name, ok, seconds, cpu, log):
@@ -294,7 +319,7 @@ def add_limit_arguments(parser):
     parser.add_argument("--build-jobs", type=int, default=0, help="compiler jobs of one build (default jobs/2)")
     parser.add_argument("--sim-threads", type=int, default=1,
                         help="simulator threads of one run (0: the simulator's own choice, one per core)")
-    parser.add_argument("--timeout", type=int, default=900, help="CPU seconds for one run per simulator thread")
+    parser.add_argument("--timeout", type=int, default=1500, help="CPU seconds for one run per simulator thread")
     parser.add_argument("--wall-timeout", type=int, default=0, help="wall-clock seconds for one run (default 4 x timeout)")
     parser.add_argument("--build-timeout", type=int, default=3600,
                         help="CPU seconds for one build per compile job; four times as many wall-clock seconds")

@@ -36,6 +36,7 @@
 `include "test_conv_calls.svh"
 `include "test_outcomes.svh"
 `include "test_streamed.svh"
+`include "test_spill.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -99,6 +100,8 @@
       "stream_abort": test_stream_abort();
       "stream_rd_error": test_stream_rd_error();
       "stream_ws_size": test_stream_ws_size();
+      "spill_outputs": test_spill_outputs();
+      "spill_special": test_spill_special();
       default: fail("tb", $sformatf("no test named %s", name));
     endcase
   endtask
