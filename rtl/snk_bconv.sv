@@ -319,12 +319,15 @@ module snk_bconv
   end
 
   // Stage 2: centred sign folds -M into the addend
+  localparam int unsigned GroupLanes = (LANES < 8) ? LANES : 8;
+  localparam int unsigned Groups = LANES / GroupLanes;
+
   logic             x2_valid;
-  coeff_t           x2_coeff;
-  coeff_t           x2_data    [LANES];
-  coeff_t           x2_addend  [LANES];
-  logic   [MuW-1:0] x2_mu;
-  coeff_t           x2_modulus;
+  coeff_t           x2_coeff  [Groups];
+  logic   [MuW-1:0] x2_mu     [Groups];
+  coeff_t           x2_modulus[Groups];
+  coeff_t           x2_data   [ LANES];
+  coeff_t           x2_addend [ LANES];
   side_t            x2_side;
   coeff_t           minus_m;
 
@@ -338,11 +341,31 @@ module snk_bconv
     end
   end
 
+  // The operands that every multiplier shares are registered once per group of
+  // eight lanes, so that their fan-out is split ahead of the clock edge.
+  // Synthesis joins registers that always hold equal values, so while the stage
+  // is idle each copy loads bits of its own lanes instead, and no two copies
+  // are equal.
+  for (genvar group = 0; group < Groups; group++) begin : g_group
+    logic [MuW-1:0] idle_bits;
+
+    assign idle_bits = x1_data[group*GroupLanes*CoeffW+:MuW];
+
+    always_ff @(posedge clk) begin
+      if (x1_valid) begin
+        x2_coeff[group]   <= x1_coeff;
+        x2_mu[group]      <= x1_mu;
+        x2_modulus[group] <= x1_modulus;
+      end else begin
+        x2_coeff[group]   <= idle_bits[CoeffW-1:0];
+        x2_mu[group]      <= idle_bits;
+        x2_modulus[group] <= idle_bits[CoeffW-1:0];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
-    x2_coeff <= x1_coeff;
-    x2_mu    <= x1_mu;
-    x2_modulus <= x1_modulus;
-    x2_side  <= x1_side;
+    x2_side <= x1_side;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       x2_data[lane]   <= x1_data[lane*CoeffW+:CoeffW];
       x2_addend[lane] <= (x1_data[lane*CoeffW+:CoeffW] > x1_half) ? minus_m : '0;
@@ -364,10 +387,10 @@ module snk_bconv
           .rst_n     (rst_n),
           .in_valid  (x2_valid),
           .in_a      (x2_data[lane]),
-          .in_b      (x2_coeff),
+          .in_b      (x2_coeff[lane/GroupLanes]),
           .in_c      (x2_addend[lane]),
-          .in_q      (x2_modulus),
-          .in_mu     (x2_mu),
+          .in_q      (x2_modulus[lane/GroupLanes]),
+          .in_mu     (x2_mu[lane/GroupLanes]),
           .in_side   (x2_side),
           .out_valid (product_valid),
           .out_result(product[lane]),
@@ -384,10 +407,10 @@ module snk_bconv
           .rst_n     (rst_n),
           .in_valid  (x2_valid),
           .in_a      (x2_data[lane]),
-          .in_b      (x2_coeff),
+          .in_b      (x2_coeff[lane/GroupLanes]),
           .in_c      (x2_addend[lane]),
-          .in_q      (x2_modulus),
-          .in_mu     (x2_mu),
+          .in_q      (x2_modulus[lane/GroupLanes]),
+          .in_mu     (x2_mu[lane/GroupLanes]),
           .in_side   (1'b0),
           .out_valid (unused_valid),
           .out_result(product[lane]),
