@@ -88,10 +88,13 @@ and the NTT unit) shows a miss of several nanoseconds there that is not a
 logic depth. CPU time and peak memory are those of synthesis alone, as its log
 gives them, with two threads on the shared build machine.
 
-Every row was synthesized from the RTL of commit 7202818, the RTL of this
-release, with that commit's constraints and scripts, by the targets of ``make
-synth`` run two at a time on two cores of the shared build machine. They took
-52 minutes of wall time in all. The rows of snk_cmd, snk_pwr and
+Every row but the converter's was synthesized from the RTL of commit 7202818,
+the RTL of this release, with that commit's constraints and scripts, by the
+targets of ``make synth`` run two at a time on two cores of the shared build
+machine. They took 52 minutes of wall time in all. The converter's row comes
+from commit 987588e, which registers its multipliers' shared operands once per
+group of eight lanes (see below). It was synthesized with two threads on two
+cores that a test run shared. The rows of snk_cmd, snk_pwr and
 snk_spad_bank came out with the same cells and slacks as at their earlier
 commits. The other units' sources, or the package that they all import, have
 changed since. In the full build the package's scratchpad row fields grew
@@ -230,16 +233,16 @@ has 18,854 port bits.
      - 29
      - 513
    * - snk_bconv
-     - 7202818
-     - 571,804
+     - 987588e
+     - 567,082
      - 168
-     - -2
-     - -2,771.7
-     - -27.0
-     - 177.6
-     - -46.8
-     - 297
-     - 2,722
+     - 6
+     - -2,816.7
+     - -19.3
+     - 156.5
+     - -46.7
+     - 263
+     - 2,845
    * - snk_pwr
      - 7202818
      - 490
@@ -252,24 +255,23 @@ has 18,854 port bits.
      - 0.3
      - 80
 
-Every unit and part but the converter meets 450 MHz at the slow corner by the
-estimate, and the crossbar part by its STA too, with 117.7 ps at WC. The
-converter misses by 2 ps. Its latest path is of the same kind as at commit
-85c30ef, where it had 17 ps to spare, and runs from the table coefficient
-``x2_coeff[20]`` to ``g_lane[15].g_follow.u_modmul.s1_hi[53]``. The
-converter's own RTL has not changed since that commit, but synthesis draws the
-cells anew after any change of its input text, here the wider row fields, and
-a latest path can then move by tens of picoseconds either way. The NTT unit
-fell from 79 to 12 ps and the lanes from 31 to 2 ps in the same way. The
-margins of the datapath units are small because synthesis trades any spare
-time for area.
+Every unit and part meets 450 MHz at the slow corner by the estimate, and the
+crossbar part by its STA too, with 117.7 ps at WC. The converter meets it with
+6 ps to spare. At commit 7202818 it missed by 2 ps (571,804 cells), on a path from the table coefficient ``x2_coeff[20]`` to
+``g_lane[15].g_follow.u_modmul.s1_hi[53]``. That path was of the same kind as
+at commit 85c30ef, where it had 17 ps to spare. The converter's own RTL had not
+changed in between, but synthesis draws the cells anew after any change of its
+input text, here the wider row fields, and a latest path can then move by tens
+of picoseconds either way. The NTT unit fell from 79 to 12 ps and the lanes
+from 31 to 2 ps in the same way. The margins of the datapath units are small
+because synthesis trades any spare time for area.
 
-A build of the converter for speed (``SYNTH_GOAL=speed`` on its target) meets
-the clock easily, at a period of 1,377 ps, but takes 858,574 cells and 27%
-more area (128,114 against 100,893), for a miss of 0.1% that lies well inside
-the 3% by which synthesis says a layout parts from its estimate. It is not
-kept. Synthesis at a higher effort kept its default netlist, byte for byte,
-and the best of four builds from other seeds still missed by under 1 ps.
+At commit 7202818 a build of the converter for speed (``SYNTH_GOAL=speed`` on
+its target) met the clock easily, at a period of 1,377 ps, but took 858,574
+cells and 27% more area (128,114 against 100,893). Synthesis at a higher
+effort kept its default netlist, byte for byte, and the best of four builds
+from other seeds still missed by under 1 ps. Neither was kept, and the RTL was
+changed instead, as described below.
 
 The sequencer came to 326,546 cells with 25 ps to spare, on a path in the
 expander from the layer setup (``u_expand.u_setup.cfg[327]``) to
@@ -285,29 +287,61 @@ converter's p - t sum have since been split at bit 18, so that no carry chain
 after the quotient estimate is longer than about 20 bits, and the NTT unit
 registers its decoded pass and rebalances the butterfly stages.
 
-The latest paths of the three large datapath units start at a register whose
-value every lane shares (mu in the NTT unit, the prime q in the lanes, or the
-converter's table coefficient). Synthesis merges the per-lane copies of such a
-register into one, so the path crosses a buffer tree to all 64 lanes (32
-butterflies in the NTT unit) before it enters a multiplier.
+The latest paths of the NTT unit and the lanes start at a register whose
+value every lane shares (mu in the NTT unit, the prime q in the lanes).
+Synthesis merges the per-lane copies of such a register into one, because they
+always hold equal values, so the path crosses a buffer tree to all 64 lanes (32
+butterflies in the NTT unit) before it enters a multiplier. The converter's
+latest path at commit 7202818 was of this kind too, from its table
+coefficient.
 
-.. list-table:: Latest paths by the estimate, ``make synth`` on commit 7202818
+The converter therefore registers the coefficient, the prime and mu once per
+group of eight lanes (``x2_coeff``, ``x2_modulus`` and ``x2_mu`` in
+``snk_bconv``), and each group's multipliers read only their own copies. Plain
+copies would be merged again, so while the stage holds no valid row each copy
+loads bits of its own group's source row instead. The copies then differ in
+those cycles, whose products are never accumulated, and synthesis keeps them
+apart. The register record of synthesis lists all 872 bits of the 24 copies as
+kept, and the netlist holds a flip-flop for each. The pipeline registers of q
+and mu inside the multipliers now merge only within a group. The change costs
+no cycle. The rows unit-bconv, unit-bconv-l64, top-rotsum, top-red-rotsum and
+top-keystream print the same logs, cycle counts included, at commit 987588e as
+at commit 07fe616, whose RTL is that of 7202818.
+
+The same kind of copy would serve the lanes, from ``s3_q`` and ``s3_mu`` in
+``snk_lanes_datapath``, whose ``s3_valid`` marks the idle cycles. It would
+serve the NTT unit too, from each butterfly's ``q_local`` and ``mu_local``,
+but with more care. A butterfly reads them as its operands arrive and again in
+each of its two multipliers, 8 cycles apart, so a copy may load its idle bits
+only where none of these reads is valid, and that must be known a cycle ahead.
+Those two units are left as they are for now.
+
+With the copies, the converter's latest path lies inside one group of eight
+lanes, from a multiplier's ``s2_mu`` into its quotient product, and the path
+from the coefficient is no longer the latest.
+
+.. list-table:: Latest paths by the estimate, ``make synth``
    :header-rows: 1
 
    * - Unit
+     - Commit
      - Latest path
      - Estimate (ps)
    * - snk_ntt
+     - 7202818
      - ``g_butterfly[0].u_butterfly.u_base_mul.s2_mu[1]`` to
        ``g_butterfly[27].u_butterfly.u_lane_mul.s3_lo[54]``
      - 12
    * - snk_lanes
+     - 7202818
      - ``u_datapath.g_lane[0].g_lead.u_modmul.s4_q[2]`` to
        ``u_datapath.g_lane[33].g_follow.u_modmul.s5_lo[37]``
      - 2
    * - snk_bconv
-     - ``x2_coeff[20]`` to ``g_lane[15].g_follow.u_modmul.s1_hi[53]``
-     - -2
+     - 987588e
+     - ``g_lane[24].g_follow.u_modmul.s2_mu[1]`` to
+       ``g_lane[27].g_follow.u_modmul.s3_lo[55]``
+     - 6
 
 Full-build scratchpad in parts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -530,7 +564,9 @@ port count. Every unit but snk_cmd and snk_pwr was therefore laid out again
 from commit 6b9973c. The expander was laid out once more from commit 7202818,
 after its workspace limb indices were widened to 13 bits. At that commit
 every other unit, and snk_seq with both halves as black boxes, synthesizes to
-the same netlist as at 6b9973c, byte for byte. The snk_cmd row was laid out from commit 496593c and the
+the same netlist as at 6b9973c, byte for byte. The converter was laid out
+again from commit 987588e, which copies its shared multiplier operands per
+group of lanes (one copy of each in the reduced build's 8 lanes). The snk_cmd row was laid out from commit 496593c and the
 snk_pwr row from the RTL of commit ee6722a. The command unit's RTL has changed
 since only in where its record offsets are named and how one failure signal is
 written, and synthesis of both units at commit 6b9973c gives the same
@@ -631,12 +667,12 @@ are.
      - 0
      - proved
    * - snk_bconv
-     - 91,902
-     - 293,603
-     - 72.3
-     - 107.9
-     - 740.7
-     - 29.9
+     - 92,120
+     - 294,841
+     - 53.1
+     - 105.8
+     - 743.8
+     - 28.4
      - 0
      - 0
      - proved
@@ -667,7 +703,9 @@ largest single process. The snk_cmd and snk_pwr rows keep the figures of their
 own layouts. The command unit then had two cores and a proof with four
 threads, beside other layouts under a load of about 17, and the power
 controller had one core. The expander's layout of commit 7202818 had two
-cores shared with other runs and a proof with two threads.
+cores shared with other runs and a proof with two threads. The converter's
+layout of commit 987588e had two cores and its proof two threads, on two
+cores of the shared build machine.
 
 .. list-table:: Run time and memory of each layout and proof
    :header-rows: 1
@@ -745,13 +783,13 @@ cores shared with other runs and a proof with two threads.
      - 8
      - 0.2
    * - snk_bconv
-     - 6b9973c
-     - 489
-     - 756
+     - 987588e
+     - 347
+     - 596
      - 2.0
-     - 84
-     - 135
-     - 1.9
+     - 61
+     - 97
+     - 1.7
    * - snk_pwr
      - ee6722a
      - 204
