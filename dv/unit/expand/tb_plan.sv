@@ -465,6 +465,17 @@ module tb_plan;
     expect_walk(TryExtra, 1, 3, 1, 32);
     expect_result(TrySearch, 1, 1, 3, 1, 32, -1, 0);
 
+    // The extras stop at the first that does not fit: at 2^15 a second target takes 70 of
+    // 64 slots, so the second buffer (53) is never tried
+    s = make_shape(0, 15, 2, 1, 1, 9, 9, 0, 0, 1, 1);
+    s.top = 2;
+    run_stated("extras stop at the first miss", s);
+    expect_walk(TrySearch, 9, 1, 0, 52);
+    expect_walk(TryExtra, 9, 2, 0, 70);
+    for (int i = 0; i < got_count; i++)
+      if (got_kind[i] == TryExtra && got_buffer[i] != 0) fail("second buffer tried after a miss");
+    expect_result(TrySearch, 9, 1, 1, 0, 52, 20, 0);
+
     // Calls of the standard CONV at 2^16, level 31, k = 12, dnum 3
     run_stated("kernel call", make_shape(0, 16, 32, 12, 3, 9, 32, 0, 0, 1, 1));
     expect_walk(TryResident, 0, 0, 0, 392);
