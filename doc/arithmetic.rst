@@ -133,10 +133,8 @@ conversion commutes with every automorphism.
 Accumulated conversion
 ~~~~~~~~~~~~~~~~~~~~~~
 
-This subsection belongs to the design of the streamed placement, which is
-not built yet. The present engine converts all sources of a target in one
-micro-op, and it still ends a call with CAPACITY where the spilled placement
-does not fit. The streamed placement (see the *Microarchitecture* document,
+The resident and spilled placements convert all sources of a target in one
+micro-op. The streamed placement (see the *Microarchitecture* document,
 section "Streamed placement") converts one source limb at a time and keeps a
 partial sum of each target in the scratchpad between micro-ops. The last
 partial sum is the y of step 2, bit for bit, as follows.
