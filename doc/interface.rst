@@ -634,11 +634,16 @@ Capacity
 
 The sequencer runs a job as one or more calls, each a hoisted rotation sum.
 Before a call emits any work, it places the call's buffers in the
-scratchpad in whole limb slots. If they do not fit, it tries again with some
-of them kept in the workspace, and the job ends with CAPACITY when the last
-try does not fit or the workspace is too small. The outcome depends only on
-the descriptor, the context header, the input header, the key directory and
-the build parameters, as below, where ⌈x⌉ rounds up and ⌊x⌋ rounds down.
+scratchpad in whole limb slots. It first tries to keep every buffer
+resident. If they do not fit, a keyed call tries again with some of them
+kept in the workspace (spilled), and the last try is the streamed placement,
+which keeps only what the current limb needs and loads the rest from device
+memory as its limb comes up. Every call within the ranges of the descriptor
+and the context fits streamed, so a job ends with CAPACITY only when its
+workspace is too small, or when a CONV has G or m above 64. The outcome
+depends only on the descriptor, the context header, the input header, the
+key directory and the build parameters, as below, where ⌈x⌉ rounds up and
+⌊x⌋ rounds down.
 
 Slots
 ~~~~~
@@ -722,99 +727,8 @@ s = 134 both lie in bank 16, so s becomes 136 and the NTT scratch takes slot
 
 A placement fits when its total is at most S.
 
-Order of the tries
-~~~~~~~~~~~~~~~~~~
-
-1. If ``F > 12``, the call ends with CAPACITY (the weights and keys of one
-   ring set do not fit).
-2. The resident placement is tried. If it fits, the call runs with no
-   workspace.
-3. Otherwise, if the call is not keyed, it ends with CAPACITY.
-4. The spilled placement is tried. If it does not fit and Z holds, it is
-   tried again with the outputs spilled. If the last one tried does not fit,
-   the call ends with CAPACITY.
-5. The spilled limbs are ``n + 2*I*k``, plus ``2*O*n`` when the outputs
-   spilled. The call ends with CAPACITY when these limbs, at N*9/2 bytes a
-   limb, take more than the workspace left to the call. Otherwise it runs.
-
-These checks come after every other check of the call's setup (the context,
-the input header, the key directory, the key headers and the weight header),
-so a DESC, LEVEL, KEYDIR or AXI_RD found there ends the call first. A ROTSUM
-with RESCALE whose input is at level 0 therefore ends with LEVEL, never with
-CAPACITY.
-
-Rotation sum jobs
-~~~~~~~~~~~~~~~~~
-
-A ROTSUM job is one call at the level of the input, with the R and O of the
-descriptor, U false and Z the RESCALE flag. The whole workspace (ws_size) is
-left to it.
-
-Convolution jobs
-~~~~~~~~~~~~~~~~
-
-A CONV job first checks its geometry (see the arithmetic specification,
-section "Convolution layer", for G, m and the copies p and p_o). With the
-input at level ℓ, the layer's own workspace is ``(G + 4) * E`` bytes, where
-``E = 64 + 2*(ℓ+1)*N*9/2`` is the size of a ciphertext at level ℓ. The job
-ends with CAPACITY before its first call if G or m is above 64, and
-otherwise if ``(G + 4) * E`` is above ws_size. These come after the DESC and
-LEVEL checks of the context, the input header and the geometry.
-
-The calls then run in this order, and the first that fails ends the job.
-Each call leaves ``ws_size - (G + 4) * E`` bytes of workspace to its spilled
-limbs.
-
-======================== ========= ======= ======= ====== ======= ====================
-Call                     Level     R       O       U      Z       Keyed
-======================== ========= ======= ======= ====== ======= ====================
-Kernel                   ℓ         f²      G       no     no      when a kernel
-                                                                  rotation is not 0
-For each group: channel  ℓ         2       1       yes    last    yes
-sums, 2·log2(gap) +                                       one
-log2(t_i) of them
-For each group with no   ℓ         1       1       yes    yes     no
-channel sum: rescale
-For each group:          ℓ - 1     m       1       no     no      when a placement
-placement                                                         rotation is not 0
-Replication, log2(p_o)   ℓ - 1     2       1       yes    last    yes
-calls                                                     one
-With no replication:     ℓ - 1     1       1       yes    yes     no
-final rescale
-======================== ========= ======= ======= ====== ======= ====================
-
-A depthwise layer has no channel sum, so every group takes the rescale call.
-The add of a placement into z takes no placement of its own and never ends
-with CAPACITY.
-
-Examples
-~~~~~~~~
-
-A ROTSUM at N = 2^12 with ℓ = 31 (n = 32), k = 12, dnum = 3 (alpha = 11),
-R = 3, O = 2 and RESCALE has D = 3, I = 2, F = 8 and T = 1 (its largest
-table count is 512 = N/8). The resident placement is
-2 + 32 + 32 + 1 + 16 + 4 + 8 + 128 + 2 + 0 = 225, rounded up to 232, then
-+ 32 + 6 + 48 + 2 + 1 = 321, rounded up to 328, then + 1 = 329 slots.
-
-* On the full build S = 512 and b = 8, so the call runs resident and needs no
-  workspace.
-* On the reduced build S = 64 and b = 8. The spilled placement takes 257
-  slots and the one with the outputs spilled 2 + 1 + 32 + 32 + 1 + 16 + 4 +
-  4 + 2 + 0 + 11 + 12 = 117 (bank 14, not that of slot 2), then + 1 = 118,
-  rounded up to 120, then + 6 + 2 + 1 = 129 slots. That does not fit, so the
-  job ends with CAPACITY whatever its ws_size.
-
-On the reduced build a ROTSUM at N = 2^12 with ℓ = 4, k = 3, dnum = 2
-(alpha = 3), R = 4, O = 2 and no rescale takes 65 slots resident and 54
-spilled, so it runs spilled and needs ``5 + 2*2*3 = 17`` limbs, 313,344
-bytes, of workspace. With a smaller ws_size it ends with CAPACITY.
-
 Streamed placement
 ~~~~~~~~~~~~~~~~~~
-
-The order of the tries in this subsection replaces the one above. A call
-that fits resident or spilled keeps that placement, and a call that the
-order above ended with CAPACITY now runs streamed.
 
 The streamed placement keeps in the scratchpad only what the current limb of
 the extended basis needs and loads the rest from device memory when its limb
@@ -853,7 +767,10 @@ tables, source ring, ModUp and ModDown partial sums, block ring, weight
 products, accumulators and store staging. It rounds up to a bank, adds
 digits, transform outputs and rescale staging, rounds up to a bank again and
 adds the NTT scratch. It fits when its total is at most S and F_J is at most
-12.
+12. Once J is chosen, the engine may spend the slots that are left on more
+ModDown targets and a second digit buffer (see the *Microarchitecture*
+document, section "Streamed placement"). These change neither the result,
+the workspace nor the outcome.
 
 J_max is the largest J from 1 to I with which the streamed placement fits.
 The call runs in ``H = ⌈I/J_max⌉`` groups of ``J = ⌈I/H⌉`` accumulators,
@@ -874,23 +791,33 @@ full     2^16  32    24
 reduced  2^12  64    49
 ======== ===== ===== ====================
 
-Order of the tries with the streamed placement
-""""""""""""""""""""""""""""""""""""""""""""""
+Order of the tries
+~~~~~~~~~~~~~~~~~~
 
 1. If ``F <= 12``, the resident placement is tried. If it fits, the call
    runs with no workspace.
 2. Otherwise, if the call is keyed and ``F <= 12``, the spilled placement is
    tried, and again with the outputs spilled when Z holds. If one fits, the
-   call runs with it and needs the spilled limbs of step 5 above.
+   call runs with it.
 3. Otherwise the streamed placement is tried. If it does not fit with J = 1,
    which cannot happen on the full build or on the reduced build at
    N = 2^12, the call ends with CAPACITY.
-4. The call ends with CAPACITY when its workspace limbs, at N*9/2 bytes a
-   limb, take more than the workspace left to it. Otherwise it runs.
+4. The call ends with CAPACITY when its workspace limbs (next section), at
+   N*9/2 bytes a limb, take more than the workspace left to it. Otherwise it
+   runs.
 
-The checks keep their place after the rest of the call's setup, as above.
+These checks come after every other check of the call's setup (the context,
+the input header, the key directory, the key headers and the weight header),
+so a DESC, LEVEL, KEYDIR or AXI_RD found there ends the call first. A ROTSUM
+with RESCALE whose input is at level 0 therefore ends with LEVEL, never with
+CAPACITY.
 
-A streamed call needs these workspace limbs:
+Workspace of a call
+~~~~~~~~~~~~~~~~~~~
+
+A call that runs resident needs no workspace. A spilled call needs
+``n + 2*I*k`` limbs, plus ``2*O*n`` when the outputs spilled. A streamed
+call needs these:
 
 =================================== ============================================
 Limbs                               When
@@ -910,27 +837,86 @@ size from ct_in. The calls of a CONV job read their inputs from ct_in or
 the workspace and write to the workspace or ct_out, so they copy only when
 software places those objects so that they meet.
 
+Rotation sum jobs
+~~~~~~~~~~~~~~~~~
+
+A ROTSUM job is one call at the level of the input, with the R and O of the
+descriptor, U false and Z the RESCALE flag. The whole workspace (ws_size) is
+left to it.
+
+Convolution jobs
+~~~~~~~~~~~~~~~~
+
+A CONV job first checks its geometry (see the arithmetic specification,
+section "Convolution layer", for G, m and the copies p and p_o). With the
+input at level ℓ, the layer's own workspace is ``(G + 4) * E`` bytes, where
+``E = 64 + 2*(ℓ+1)*N*9/2`` is the size of a ciphertext at level ℓ. The job
+ends with CAPACITY before its first call if G or m is above 64, and
+otherwise if ``(G + 4) * E`` is above ws_size. These come after the DESC and
+LEVEL checks of the context, the input header and the geometry.
+
+The calls then run in this order, and the first that fails ends the job.
+Each call leaves ``ws_size - (G + 4) * E`` bytes of workspace to its own
+limbs.
+
+======================== ========= ======= ======= ====== ======= ====================
+Call                     Level     R       O       U      Z       Keyed
+======================== ========= ======= ======= ====== ======= ====================
+Kernel                   ℓ         f²      G       no     no      when a kernel
+                                                                  rotation is not 0
+For each group: channel  ℓ         2       1       yes    last    yes
+sums, 2·log2(gap) +                                       one
+log2(t_i) of them
+For each group with no   ℓ         1       1       yes    yes     no
+channel sum: rescale
+For each group:          ℓ - 1     m       1       no     no      when a placement
+placement                                                         rotation is not 0
+Replication, log2(p_o)   ℓ - 1     2       1       yes    last    yes
+calls                                                     one
+With no replication:     ℓ - 1     1       1       yes    yes     no
+final rescale
+======================== ========= ======= ======= ====== ======= ====================
+
+A depthwise layer has no channel sum, so every group takes the rescale call.
+The add of a placement into z takes no placement of its own and never ends
+with CAPACITY.
+
 Workspace of a job
-""""""""""""""""""
+~~~~~~~~~~~~~~~~~~
 
-Write W for the workspace limbs of a call: 0 when it runs resident, the
-spilled limbs of step 5 above when it runs spilled, and the limbs of the
-table above when it runs streamed. A ROTSUM job needs ``W * N*9/2`` bytes for its one call. A CONV job needs
+Write W for the workspace limbs of a call (section "Workspace of a call").
+A ROTSUM job needs ``W * N*9/2`` bytes for its one call. A CONV job needs
 ``(G + 4) * E`` bytes for the layer and, beyond that, the largest
-``W * N*9/2`` of its calls, because the calls run one after another. With the
-streamed placement in the order of the tries, CAPACITY comes only from a
-ws_size below this figure, or from G or m above 64 in a CONV job. No job
-within the ranges needs more than about 2.8 GB (a CONV at N = 2^16 with
-G = 64 at level 31), so a large enough ws_size always exists.
+``W * N*9/2`` of its calls, because the calls run one after another.
+CAPACITY comes only from a ws_size below this figure, or from G or m above
+64 in a CONV job. No job within the ranges needs more than about 2.8 GB (a
+CONV at N = 2^16 with G = 64 at level 31), so a large enough ws_size always
+exists.
 
-Examples with the streamed placement
-""""""""""""""""""""""""""""""""""""
+Examples
+~~~~~~~~
 
-The reduced-build ROTSUM of the examples above (ℓ = 31, k = 12, dnum 3,
-R = 3, O = 2, RESCALE), which the present engine ends with CAPACITY, has
-F_J = 6 + J. The streamed placement takes 41 slots with J = 1 and 49 with
-J = 2, so J_max = 2, H = 1 and J = 2. The call needs
-``32 + 2*2*12 + 2*2*32 = 208`` limbs, 3,833,856 bytes, of workspace.
+A ROTSUM at N = 2^12 with ℓ = 31 (n = 32), k = 12, dnum = 3 (alpha = 11),
+R = 3, O = 2 and RESCALE has D = 3, I = 2, F = 8 and T = 1 (its largest
+table count is 512 = N/8). The resident placement is
+2 + 32 + 32 + 1 + 16 + 4 + 8 + 128 + 2 + 0 = 225, rounded up to 232, then
++ 32 + 6 + 48 + 2 + 1 = 321, rounded up to 328, then + 1 = 329 slots.
+
+* On the full build S = 512 and b = 8, so the call runs resident and needs no
+  workspace.
+* On the reduced build S = 64 and b = 8. The spilled placement takes 257
+  slots and the one with the outputs spilled 2 + 1 + 32 + 32 + 1 + 16 + 4 +
+  4 + 2 + 0 + 11 + 12 = 117 (bank 14, not that of slot 2), then + 1 = 118,
+  rounded up to 120, then + 6 + 2 + 1 = 129 slots. That does not fit
+  either, so the call is placed streamed, with F_J = 6 + J. The streamed
+  placement takes 41 slots with J = 1 and 49 with J = 2, so J_max = 2,
+  H = 1 and J = 2. The call needs ``32 + 2*2*12 + 2*2*32 = 208`` limbs,
+  3,833,856 bytes, of workspace, and ends with CAPACITY with less.
+
+On the reduced build a ROTSUM at N = 2^12 with ℓ = 4, k = 3, dnum = 2
+(alpha = 3), R = 4, O = 2 and no rescale takes 65 slots resident and 54
+spilled, so it runs spilled and needs ``5 + 2*2*3 = 17`` limbs, 313,344
+bytes, of workspace. With a smaller ws_size it ends with CAPACITY.
 
 On the full build at N = 2^16, a ROTSUM with ℓ = 31, k = 12, dnum 3, R = 8
 keyed rotations, O = 8, out_stride equal to the ciphertext size and ct_out
@@ -1160,4 +1146,11 @@ Register access while quiescent                    Held (no ready) until QREQn r
 Write data before write address                    Write data waits until its address is accepted.
 Reads and writes of the register port together     Independent. A read of a register written in the same cycle
                                                    returns either value (order is free).
+ROTSUM output over its input (ct_in)               Every output is computed from the input as it was when the job
+                                                   started. Each input limb is read before it is overwritten, or the
+                                                   input is first copied to the workspace (see Capacity).
+ROTSUM outputs over each other                     The job runs as usual. Each beat that two outputs share holds that
+                                                   beat of one of them (order is free), except that the headers are
+                                                   written after every data write of the job, so a header wins over
+                                                   the data of another output.
 ================================================== ================================================================
