@@ -313,7 +313,8 @@ current limb and c0 of the current Q limb), and the accumulators of the
 current limb. Everything else stays in device memory. It is loaded when its
 limb comes up, or stored as soon as it is made. The plan tries the streamed
 placement last, after the resident one and, for a keyed call, the spilled
-one, so a call that fits today keeps its plan and its cycle counts. A call
+one, so a call that fits either of those keeps the plan, micro-ops and
+cycle counts it had before the streamed placement was added. A call
 without keys gets a streamed form as well.
 
 The limb loop itself is that of release 1.0, with the special limbs first
@@ -481,8 +482,11 @@ BANKS bits, 97 flops at 64 banks, so the 64 new regions take 6,208 flops.
 The wider field adds a bit to each of the six operands of the scoreboard's
 160 pending entries and 20 in-flight entries, about 1,080 flops more, so the
 scoreboard and its footprints grow by about 7,300 flops. The micro-ops held
-in the pending queues carry the field as well (960 bits), but no unit reads
-it, so synthesis can remove those. The counts keep their 8 bits, because the
+in the pending queues carry the wider field as well (960 bits) and the
+``block`` bit of each operand (another 960 bits), about 1,900 flops more,
+for about 9,200 in all. No unit reads the region field, and only the lanes
+read ``block``, on src[1], so synthesis can remove all of these bits but
+the 32 of the lanes' queue, which leaves about 7,300. The counts keep their 8 bits, because the
 five units hold at most 5 x (32 + 4) = 180 micro-ops, fewer than 256. The
 issue check then selects counts among 128 regions instead of 64, and the
 dispatcher's timing must be checked again. The streamed placement takes
@@ -542,8 +546,8 @@ The group offset is at most 1,055, so the converter takes it from imm[15:0]
 in both operations. For each output row the converter reads the partial-sum
 row and then the source row. The partial sum enters the pipeline as a term
 with multiplier 1 and no centring addend, so the modular accumulator adds
-the two rows as it adds two sources today, and the row is written back over
-the partial sum. The source's term uses the constants of source i (its
+the two rows as it adds two sources of a converting operation, and the row
+is written back over the partial sum. The source's term uses the constants of source i (its
 half-modulus and ``[M/s_i]_t``) and folds its centring term
 ``-c_i·[M]_t`` into its product, as in the converting operation. The partial
 sum therefore carries the centring term's partial sum inside it, and no
@@ -582,10 +586,19 @@ takes T buffers of D digit slots, and the digit regions provide two buffers.
 The plan first finds J (next section). It then spends the slots that are
 left in a fixed order: a second ModDown target (2·J slots), the digits'
 second buffer (D slots), and then further ModDown targets of 2·J slots each,
-up to n. The second buffer lets the converter and the NTT unit make the
-digits of the next position while the current one streams its keys. None of
-this changes a bit of the result or the workspace. The plan walks once for
-each J and each extra it tries, under 2,000 cycles in all.
+up to n. The walk stops at the first extra that does not fit and keeps the
+ones before it, even when a later extra would fit. Only a second target at
+n = 1, which has no second Q limb to serve, is skipped rather than tried.
+For example, on the full build at N = 2^15 a ROTSUM with n = 2, k = 1,
+dnum 1 and R = O = 9 runs in one group of 9 in 52 of the 64 slots. A second
+target would take 70, so the call keeps one target and one digit buffer,
+although the second buffer alone would take 53. A call without keys has no
+extras.
+
+The second buffer lets the converter and the NTT unit make the digits of the
+next position while the current one streams its keys. None of the extras
+changes a bit of the result or the workspace, only the cycle count. The plan
+walks once for each J and each extra it tries, under 2,000 cycles in all.
 
 Groups
 ~~~~~~
@@ -609,11 +622,23 @@ depend on how the terms are split, so groups change no bit of the result.
 
 A group with a keyed rotation needs the digits of all positions. The
 first such group makes them and, when a later group has a keyed rotation
-too, stores each digit to a workspace pool once its transform is done. Later groups load the parked
-digits instead of converting again. A recomputed digit limb costs a
-transform and, with one target per pass, a load of each source of its
-digit, while a parked one costs one load, so we always park. Each group
-loads c0 and c1 of each Q limb again, from the input or from its copy.
+too, stores each digit to a workspace pool once its transform is done.
+Later groups load the parked digits instead of converting again. A
+recomputed digit limb costs a transform and, with one target per pass, a
+load of each source of its digit, while a parked one costs one load, so we
+always park when a later group needs the digits. Each group loads c0 and c1
+of each Q limb again, from the input or from its copy.
+
+With the weights before ModDown every group holds every rotation, so a
+keyed call in more than one group always parks. With the weights after
+ModDown the setup notes the groups that hold the first and the last keyed
+rotation, and only the first of these makes digits. It parks them only when
+the two differ. For example, a ROTSUM with R = 7, O = 8 and rotations
+{0, 0, 0, 0, 1, 2047, 3} runs in groups of rotations 0 to 3 and 4 to 6.
+Group 0 is all rotations by 0, so group 1 makes the digits and, being the
+last keyed group, parks none. The workspace formula still counts the parked
+digits for every keyed call with H > 1, so the workspace depends on the
+shape of the call alone and not on its Galois elements.
 
 With the weights after ModDown a group's rotations can all be by 0, and such
 a group walks the Q limbs only, as a call without keys does. A keyed call
@@ -654,8 +679,9 @@ group's store of each limb after its load of the partial sum.
 Input copy
 ~~~~~~~~~~
 
-Release 1.0 loads all of c0 and c1 before it writes any output limb, so an
-output may overlap the input. A streamed call loads c0[j] and c1[j] only at
+The resident and spilled placements load all of c0 and c1 before they
+write any output limb, so an output may overlap the input (the interface
+document, section "Meeting cases", gives the outcome). A streamed call loads c0[j] and c1[j] only at
 Q limb j, and each group loads them again. An output written over the input
 could then feed a later group, or a later limb of the same group, the output
 in place of the input. Whether it can depends on which groups write the
@@ -691,8 +717,9 @@ Channel sums in place
 ~~~~~~~~~~~~~~~~~~~~~
 
 Every channel sum of a group but the first reads and writes the same
-workspace extent, and today its loads and stores both name RegWsSum. That
-costs nothing while all loads come before the first store. A streamed sum
+workspace extent. Resident and spilled sums name RegWsSum in both their
+loads and their stores, which costs nothing while all loads come before the
+first store. A streamed sum
 loads c0[j+1] and c1[j+1] after it stores output limb j, so the loads would
 wait for that store's last write response, and the ModDown sources, digit
 sources and key blocks behind them in the mover's queue would wait as well.
@@ -907,8 +934,8 @@ Each case below is worked through the design above, on the full build at
 N = 2^16 (S = 32, b = 1, 16 blocks a slot).
 
 **Few limbs.** A ROTSUM with n = 3, dnum 1, k = 3, R = 1 keyed rotation and
-O = 1 needs 39 slots resident and 34 spilled, so the present engine ends it
-with CAPACITY. Streamed, with D = 1 and F_J = 3, the first group takes
+O = 1 needs 39 slots resident and 34 spilled, so only the streamed
+placement fits it. Streamed, with D = 1 and F_J = 3, the first group takes
 1 + 1 + 1 + 2 + 1 + 2 + 1 + 2 + 2 + 2 = 15 slots (temporaries, c0, tables,
 source ring, both partial sums, block ring, weight products, accumulators,
 store staging), the second 2 and the scratch 1, 18 in all. The extras add a
@@ -920,11 +947,10 @@ bytes) of workspace. At 32 limbs (k = 12, dnum 3, R = 8) the same call is the
 **Calls without keys.** A standard CONV from 32x32x32 to 32x32x32 with
 kernel 3, stride 1, gap 1, level 31, k = 12 and dnum 3 has one copy (p = 1),
 so G = 32 and m = 1. The placement of group 0 is a rotation by 0, and the
-layer ends with a rescale call, also a rotation by 0. Today the kernel call
-already ends the job with CAPACITY, and a streamed form for keyed calls alone
-would still stop it at the placement of group 0, because the rule for a call
-without keys ends it when the resident placement does not fit. Streamed,
-all calls fit:
+layer ends with a rescale call, also a rotation by 0. No call of the layer
+fits resident or spilled, and a streamed form for keyed calls alone would
+still stop the job at the placement of group 0, which has no key and so no
+spilled form. Streamed, all calls fit:
 
 .. list-table:: Calls of the layer
    :header-rows: 1
