@@ -19,11 +19,9 @@ wrapper enters retention, and some gaps in the documents came out of it.
 They are in the implementation document and the known issues.
 
 DR-19 to DR-24 come from the review of the streamed placement, a third way
-to place a call for large rings. That placement is designed in the
-*Microarchitecture* document (section "Streamed placement") and the
-interface document (section "Capacity"), and it is not built yet, so the
-rule in force is still that of release 1.0. Their fixes are in the design,
-and their tests will come with it. DR-25 to DR-29 come from a second review
+to place a call for large rings, which the *Microarchitecture* document
+(section "Streamed placement") and the interface document (section
+"Capacity") describe as it is built. DR-25 to DR-29 come from a second review
 of the same documents, whose faults are all of low severity. That review
 also swept the slot formula over every legal combination, worked the cases
 and the budget of the documents again, and checked the accumulated
@@ -275,10 +273,14 @@ errors and reset, and found them to hold.
        accumulates a conversion one source limb at a time, and a call with
        many accumulators runs them in groups. CAPACITY then comes only from
        the workspace size, or from G or m above 64 in a CONV.
-     - Not built yet. A ROTSUM at N = 2^16 with 32 limbs on the full build,
-       bit-exact, N = 2^12 with 32 limbs on the reduced build, a CONV at 2^15
-       or 2^16 with more limbs than the spilled placement allows, and the
-       2^16 run that measures read data valid against the 80% aim.
+     - The plan test (unit-plan) against an independent plan and every
+       case of the documents, the expander test on streamed calls at 2^12
+       and 2^14 (unit-expand-stream, unit-expand-stream-2p14), the 32-limb
+       ROTSUM and CONV on the reduced build (top-red-all_limbs), and a
+       ROTSUM at 2^16 on three limbs, which fits only streamed
+       (top-stream_2p16), all bit-exact. A ROTSUM at 2^16 with 32 limbs,
+       which measures read data valid against the 80% aim, and a CONV at
+       2^16 run outside ``make test``.
    * - DR-20
      - A standard CONV at N = 2^16 from 32x32x32 to 32x32x32, kernel 3, level
        31, k = 12 and dnum 3 has one copy, so the placement of group 0 is a
@@ -290,8 +292,10 @@ errors and reset, and found them to hold.
      - high
      - Every call has a streamed form, with or without keys, and the streamed
        try takes the place of that rule in the order of the tries.
-     - Not built yet. That CONV, or one of its shape at 2^15, bit-exact, and
-       a 32-limb CONV and ROTSUM on the reduced build.
+     - Calls without keys streamed on 32 limbs (top-red-stream_unkeyed),
+       the placement of group 0 and the final rescale of the 32-limb CONV on
+       the reduced build (top-red-all_limbs), and the plan test's cases of
+       that layer at 2^16. A CONV at 2^16 runs outside ``make test``.
    * - DR-21
      - With the weights after ModDown the accumulators of a call are its
        rotations, 9 in a kernel call against G = 32 outputs. Run in groups of
@@ -302,8 +306,9 @@ errors and reset, and found them to hold.
        own. Each group after the first loads them, adds its share and stores
        them back, and the last group writes the outputs. The workspace
        formula counts the pool.
-     - Not built yet. A CONV whose kernel call runs streamed in more than one
-       group, bit-exact.
+     - A CONV whose kernel call runs streamed in two groups of rotations
+       (top-red-stream_layer), and the expander test's calls with the
+       weights after ModDown in two and three groups, bit-exact.
    * - DR-22
      - A ROTSUM at 2^16 with n = 32, k = 12, dnum 3, R = 8, O = 8 and ct_out
        equal to ct_in runs in three groups of outputs. Group 0 writes output
@@ -312,7 +317,8 @@ errors and reset, and found them to hold.
      - A call that would read an overwritten input copies c0 and c1 to a
        workspace pool in its prep and reads only the copy (see DR-27 for when
        it copies).
-     - Not built yet. That in-place ROTSUM, bit-exact.
+     - In-place ROTSUMs in two groups on the reduced build
+       (top-red-stream_in_place) and in the expander test, bit-exact.
    * - DR-23
      - The first budget of the streamed placement fed four targets from each
        ModUp pass and counted about 2 M beats of conversion sources. Each
@@ -328,8 +334,9 @@ errors and reset, and found them to hold.
        legal case takes 24 slots, and 32 with the second digit buffer and
        three ModDown targets. The 80% aim stays, because every unit's work is
        well under the mover's time.
-     - Not built yet. The 2^16 run with 32 limbs reports its read-valid
-       figure and each unit's busy cycles.
+     - The plan test checks the worst legal case (24 slots, 32 with the
+       extras). The ROTSUM at 2^16 with 32 limbs outside ``make test``
+       reports its read-valid figure and each unit's busy cycles.
    * - DR-24
      - A ring orders a load against its readers but not a store against the
        load that reads the same limb back, because the two use different
@@ -339,8 +346,11 @@ errors and reset, and found them to hold.
      - Every workspace pool of a streamed call has a region of its own, named
        as destination by its stores and as source by its loads, as for the
        spilled limbs of DR-12.
-     - Not built yet. The expander's checker asserts the rule, and the 2^16
-       runs compare bit-exact with long write latency in the memory model.
+     - The expander's checker asserts that every store to the workspace
+       names a workspace region as destination and every load from it as
+       source. The streamed rows compare every pool bit-exact, and
+       top-red-stream_ws_size uses every pool. No streamed row draws a long
+       write latency.
    * - DR-25
      - The cost of 128 regions was counted with 6-bit counts, about 5,700
        flops. The counts are 8 bits wide, because the five units hold up to
@@ -350,8 +360,9 @@ errors and reset, and found them to hold.
      - The *Microarchitecture* document (section "Streamed placement",
        Regions) gives 6,208 flops for the new regions and about 1,080 for the
        wider field. The counts stay exact at 8 bits, since 180 is below 256.
-     - Not built yet. Synthesis of the sequencer with 128 regions, whose flop
-       count and dispatcher timing are compared with these figures.
+     - Synthesis of the sequencer with 128 regions (``make synth``), whose
+       flop count and dispatcher timing are compared with these figures. The
+       estimate now also counts the ``block`` bit of each pending operand.
    * - DR-26
      - The interface gave the weight products of a streamed call as 2 unless
        A or U, 4 at N = 2^12, which also reads as 4 at 2^12 with the weights
@@ -364,8 +375,8 @@ errors and reset, and found them to hold.
      - low
      - The interface reads 2 unless A or U, and 4 instead of 2 at N = 2^12,
        and works that ROTSUM as an example.
-     - Not built yet. That ROTSUM with ws_size at 17,399,808 bytes and 64
-       bytes below, against the model's capacity rule.
+     - That ROTSUM in the plan test (944 limbs), and a ROTSUM with exactly
+       its workspace and one beat less (top-red-stream_ws_size).
    * - DR-27
      - A ROTSUM at 2^16 with n = 32, k = 12, dnum 3, R = 8, O = 8, RESCALE
        and ct_out equal to ct_in runs in three groups, and the rule copied
@@ -379,10 +390,11 @@ errors and reset, and found them to hold.
      - A call with RESCALE never copies. With the weights after ModDown or
        H = 1 a call copies only when an output meets the input and starts at
        another address. Any other call copies when an output meets the input.
-     - Not built yet. That ROTSUM and an in-place ROTSUM with R = 9 and
-       O = 32, bit-exact, each with ws_size at the limbs it needs without a
-       copy. The expander unit test checks the decision against the model for
-       outputs at, across and beside the input.
+     - The plan test's cases of that ROTSUM with and without RESCALE, the
+       copy decision against an independent plan on random calls, the
+       expander test's outputs at, across and beside the input, and
+       top-red-stream_in_place (with the weights after ModDown and ct_out at
+       ct_in, no copy), bit-exact.
    * - DR-28
      - A keyed ROTSUM at 2^16 with n = 32, k = 12, dnum 3, R = 9 and O = 32,
        whose directory entries 0 to 2 have g = 1, runs in three groups, and
@@ -392,7 +404,8 @@ errors and reset, and found them to hold.
      - low
      - In a keyed call such a group loads c1[j] into the slot of the digit
        that owns j. It makes no digits, so the slot is free.
-     - Not built yet. That ROTSUM, bit-exact.
+     - The expander test's calls with the weights after ModDown whose first
+       group holds only rotations by 0, at 2^12 and 2^14, bit-exact.
    * - DR-29
      - Every channel sum of a CONV group but the first runs in place in the
        sum extent, and at 2^16 with n = 32, k = 12 and dnum 3 it runs
@@ -406,7 +419,8 @@ errors and reset, and found them to hold.
        in place loads under the region of the extent's current value and
        stores under the other, so its loads wait only for the stores of the
        call before it.
-     - Not built yet. That CONV, bit-exact, with its read-valid figure
-       reported. The expander's checker asserts that a streamed channel sum
-       in place loads and stores under different regions, and that each call
-       loads under the region of the last call that wrote the extent.
+     - The expander test's 3x3 layer on 16 limbs (unit-expand-stream),
+       whose second channel sum runs streamed in place, bit-exact. The
+       expander's checker does not assert the region rule, no directed
+       top-level row runs a streamed channel sum in place, and no row
+       reports the idle read cycles that the rule saves.
