@@ -375,8 +375,7 @@ module snk_ks_stream_uop
   assign coef_limb = WsLimbW'(digit_first) + WsLimbW'(index);
   assign accp_limb = (WsLimbW'(acc) * 2 + WsLimbW'(poly)) * WsLimbW'(cfg.num_special) +
       WsLimbW'(state == StPass ? index : position);
-  assign out_limb = (WsLimbW'(output_index) * 2 + WsLimbW'(poly)) * WsLimbW'(cfg.num_q) +
-      WsLimbW'(limb);
+  assign out_limb = output_limb(output_index, poly, cfg.num_q, limb);
   assign parked_limb = digit_special ?
       WsLimbW'(digit_position) * WsLimbW'(cfg.digits) + WsLimbW'(digit) :
       WsLimbW'(cfg.num_special) * WsLimbW'(cfg.digits) +

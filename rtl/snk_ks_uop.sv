@@ -124,8 +124,7 @@ module snk_ks_uop
   assign acc_buffer = buffer && !cfg.spill;
   assign acc_q_slot = SlotW'({acc_buffer, poly}) * SlotW'(cfg.inner_outputs) +
       SlotW'(output_index);
-  assign out_slot = (WsLimbW'(output_index) * 2 + WsLimbW'(poly)) * WsLimbW'(cfg.num_q) +
-      WsLimbW'(limb);
+  assign out_slot = output_limb(output_index, poly, cfg.num_q, limb);
   assign keep_out = cfg.rescale && !cfg.spill_out;
   assign finish_dst = keep_out ? operand(
       RegOut, slot_row(base_row[PoolOut], cfg.log_slot_rows, SlotW'(out_slot)), 1'b0
@@ -139,8 +138,7 @@ module snk_ks_uop
 
   // Weights after ModDown, the finished rotations of this limb times W[o][r]
   assign weight_poly = (step == 3'd2) || (step == 3'd4);
-  assign weight_out_slot = (WsLimbW'(output_index) * 2 + WsLimbW'(weight_poly)) *
-      WsLimbW'(cfg.num_q) + WsLimbW'(limb);
+  assign weight_out_slot = output_limb(output_index, weight_poly, cfg.num_q, limb);
   assign moddown_operand = operand(
       RegModDown,
       slot_row(

@@ -73,7 +73,7 @@ module snk_rescale
   assign last_output = (output_index == cfg.outputs - 1'b1);
   assign last_limb = (limb == level - 1'b1);
   assign last_poly = last_output && poly;
-  assign out_first = (WsLimbW'(output_index) * 2 + WsLimbW'(poly)) * WsLimbW'(cfg.num_q);
+  assign out_first = output_limb(output_index, poly, cfg.num_q, '0);
   assign rescaled_poly_bytes = cfg.out_poly_bytes - cfg.limb_bytes;
   assign prime = (state == RsCopy || state == RsInverse) ? PrimeIdxW'(level) : PrimeIdxW'(limb);
   // A streamed call has one temporary and one transform output

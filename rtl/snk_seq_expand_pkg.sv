@@ -304,6 +304,13 @@ package snk_seq_expand_pkg;
     return base + ((AxiAddrW'(limb) * AxiAddrW'(9)) << (log_n - 1'b1));
   endfunction
 
+  // Outputs pool index: polynomials 0 and 1 of each output in turn, n limbs each
+  function automatic logic [WsLimbW-1:0] output_limb(
+      input logic [CountW-1:0] output_index, input logic poly, input logic [CountW-1:0] num_q,
+      input logic [CountW-1:0] limb);
+    return (WsLimbW'(output_index) * 2 + WsLimbW'(poly)) * WsLimbW'(num_q) + WsLimbW'(limb);
+  endfunction
+
   // Key directory entry as held in the directory RAM
   typedef struct packed {
     logic [GaloisW-1:0]  galois;
