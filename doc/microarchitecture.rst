@@ -485,12 +485,13 @@ scoreboard and its footprints grow by about 7,300 flops. The micro-ops held
 in the pending queues carry the wider field as well (960 bits) and the
 ``block`` bit of each operand (another 960 bits), about 1,900 flops more,
 for about 9,200 in all. No unit reads the region field, and only the lanes
-read ``block``, on src[1], so synthesis can remove all of these bits but
-the 32 of the lanes' queue, which leaves about 7,300. The counts keep their 8 bits, because the
-five units hold at most 5 x (32 + 4) = 180 micro-ops, fewer than 256. The
-issue check then selects counts among 128 regions instead of 64, and the
-dispatcher's timing must be checked again. The streamed placement takes
-seven new ids and uses the others with their release-1.0 meaning.
+read ``block``, on src[1], so synthesis can remove all of these bits but the
+32 of the lanes' queue, which leaves about 7,300. The counts keep their 8
+bits, because the five units hold at most 5 x (32 + 4) = 180 micro-ops,
+fewer than 256. The issue check then selects counts among 128 regions
+instead of 64, and the dispatcher's timing must be checked again. The
+streamed placement takes seven new ids and uses the others with their
+release-1.0 meaning.
 
 ========== ================= ==========================================
 Id         Name              Pool
@@ -547,8 +548,8 @@ in both operations. For each output row the converter reads the partial-sum
 row and then the source row. The partial sum enters the pipeline as a term
 with multiplier 1 and no centring addend, so the modular accumulator adds
 the two rows as it adds two sources of a converting operation, and the row
-is written back over the partial sum. The source's term uses the constants of source i (its
-half-modulus and ``[M/s_i]_t``) and folds its centring term
+is written back over the partial sum. The source's term uses the constants
+of source i (its half-modulus and ``[M/s_i]_t``) and folds its centring term
 ``-c_i·[M]_t`` into its product, as in the converting operation. The partial
 sum therefore carries the centring term's partial sum inside it, and no
 count of centred sources is kept. The arithmetic specification (section
@@ -679,13 +680,13 @@ group's store of each limb after its load of the partial sum.
 Input copy
 ~~~~~~~~~~
 
-The resident and spilled placements load all of c0 and c1 before they
-write any output limb, so an output may overlap the input (the interface
-document, section "Meeting cases", gives the outcome). A streamed call loads c0[j] and c1[j] only at
-Q limb j, and each group loads them again. An output written over the input
-could then feed a later group, or a later limb of the same group, the output
-in place of the input. Whether it can depends on which groups write the
-outputs:
+The resident and spilled placements load all of c0 and c1 before they write
+any output limb, so an output may overlap the input (the interface document,
+section "Meeting cases", gives the outcome). A streamed call loads c0[j] and
+c1[j] only at Q limb j, and each group loads them again. An output written
+over the input could then feed a later group, or a later limb of the same
+group, the output in place of the input. Whether it can depends on which
+groups write the outputs:
 
 * With RESCALE every group stores only to the outputs pool, and the rescale
   step writes the outputs after the last group has read all of the input.
@@ -719,12 +720,12 @@ Channel sums in place
 Every channel sum of a group but the first reads and writes the same
 workspace extent. Resident and spilled sums name RegWsSum in both their
 loads and their stores, which costs nothing while all loads come before the
-first store. A streamed sum
-loads c0[j+1] and c1[j+1] after it stores output limb j, so the loads would
-wait for that store's last write response, and the ModDown sources, digit
-sources and key blocks behind them in the mover's queue would wait as well.
-At N = 2^16 with 32 limbs we estimate the read channel would then idle for
-roughly 23,000 cycles at each Q limb, about 0.7 M cycles a call.
+first store. A streamed sum loads c0[j+1] and c1[j+1] after it stores output
+limb j, so the loads would wait for that store's last write response, and
+the ModDown sources, digit sources and key blocks behind them in the mover's
+queue would wait as well. At N = 2^16 with 32 limbs we estimate the read
+channel would then idle for roughly 23,000 cycles at each Q limb, about
+0.7 M cycles a call.
 
 The extent therefore gets a second region, RegWsSumNext, and the layer
 walker keeps a bit that names the region of its current value. Every call
