@@ -364,7 +364,8 @@ module snk_ks_stream_uop
   logic     [ WsLimbW-1:0] out_limb;
   logic     [ WsLimbW-1:0] parked_limb;
   logic     [  CountW-1:0] output_index;
-  logic     [AxiAddrW-1:0] out_addr;
+  logic     [AxiAddrW-1:0] out_base;
+  logic     [AxiAddrW-1:0] out_offset;
   logic                    input_from_copy;
   ws_ref_t                 load_ws;
   logic                    input_last;
@@ -382,9 +383,9 @@ module snk_ks_stream_uop
       WsLimbW'(cfg.num_special) * WsLimbW'(cfg.digits) +
       WsLimbW'(digit_limb) * WsLimbW'(cfg.digits - 1'b1) +
       WsLimbW'(digit > digit_own ? CountW'(digit - 1'b1) : digit);
-  assign out_addr = cfg.ct_out_addr + AxiAddrW'(HeaderBytes) + addr_times(
-      cfg.out_stride, output_index
-  ) + (poly ? cfg.out_poly_bytes : '0) + input_limb_offset;
+  assign out_base = cfg.ct_out_addr + AxiAddrW'(HeaderBytes) + (poly ? cfg.out_poly_bytes : '0) +
+      input_limb_offset;
+  assign out_offset = addr_times(cfg.out_stride, output_index);
   assign input_from_copy = cfg.copy_input;
 
   // Loads of the input, from ct_in or from the copy
@@ -447,8 +448,8 @@ module snk_ks_stream_uop
             emit.uop.op = DmaOpStore;
             emit.uop.src[0] = source_write;
             emit.uop.dst[0] = operand(RegWsCopy, base_row[PoolC0], 1'b0);
-            emit.uop.mem_addr =
-                spill_limb_addr(cfg.ws_copy_addr, cfg.log_n, WsLimbW'(cfg.num_q) + WsLimbW'(index));
+            emit.uop.mem_addr = cfg.ws_copy_addr;
+            emit.mem_offset = spill_limb_offset(cfg.log_n, WsLimbW'(cfg.num_q) + WsLimbW'(index));
           end
           3'd2: begin
             emit.uop.unit = UNIT_LANES;
@@ -469,7 +470,8 @@ module snk_ks_stream_uop
             emit.uop.op = DmaOpStore;
             emit.uop.src[0] = ntt_out_read;
             emit.uop.dst[0] = operand(RegWsCoef, base_row[PoolC0], 1'b0);
-            emit.uop.mem_addr = spill_limb_addr(cfg.spill_addr, cfg.log_n, WsLimbW'(index));
+            emit.uop.mem_addr = cfg.spill_addr;
+            emit.mem_offset = spill_limb_offset(cfg.log_n, WsLimbW'(index));
           end
         endcase
       end
@@ -492,8 +494,9 @@ module snk_ks_stream_uop
           emit.uop.src[0] = cfg.has_keyed ? source_read : poly ? c1_operand : c0_operand;
           emit.uop.src[0].last_read = 1'b1;
           emit.uop.dst[0] = operand(RegWsCopy, base_row[PoolC0], 1'b0);
-          emit.uop.mem_addr = spill_limb_addr(cfg.ws_copy_addr, cfg.log_n,
-                                              (poly ? WsLimbW'(cfg.num_q) : '0) + WsLimbW'(index));
+          emit.uop.mem_addr = cfg.ws_copy_addr;
+          emit.mem_offset =
+              spill_limb_offset(cfg.log_n, (poly ? WsLimbW'(cfg.num_q) : '0) + WsLimbW'(index));
         end
       end
 
@@ -509,7 +512,8 @@ module snk_ks_stream_uop
           emit.uop.src[0] = operand(RegWsDigit, base_row[PoolC0],
                                     digit_last_conversion && group == last_keyed_group);
           emit.uop.dst[0] = digit_write;
-          emit.uop.mem_addr = spill_limb_addr(cfg.ws_digit_addr, cfg.log_n, parked_limb);
+          emit.uop.mem_addr = cfg.ws_digit_addr;
+          emit.mem_offset = spill_limb_offset(cfg.log_n, parked_limb);
         end else begin
           case (step)
             3'd0: begin
@@ -518,7 +522,8 @@ module snk_ks_stream_uop
               emit.uop.src[0] = operand(RegWsCoef, base_row[PoolC0],
                                         digit_last_conversion && index == digit_size - 1'b1);
               emit.uop.dst[0] = source_write;
-              emit.uop.mem_addr = spill_limb_addr(cfg.spill_addr, cfg.log_n, coef_limb);
+              emit.uop.mem_addr = cfg.spill_addr;
+              emit.mem_offset = spill_limb_offset(cfg.log_n, coef_limb);
             end
             3'd1: begin
               emit.uop.unit = UNIT_BCONV;
@@ -553,7 +558,8 @@ module snk_ks_stream_uop
               emit.uop.op = DmaOpStore;
               emit.uop.src[0] = digit_write;
               emit.uop.dst[0] = operand(RegWsDigit, base_row[PoolC0], 1'b0);
-              emit.uop.mem_addr = spill_limb_addr(cfg.ws_digit_addr, cfg.log_n, parked_limb);
+              emit.uop.mem_addr = cfg.ws_digit_addr;
+              emit.mem_offset = spill_limb_offset(cfg.log_n, parked_limb);
             end
           endcase
         end
@@ -566,10 +572,15 @@ module snk_ks_stream_uop
         emit.uop.op = DmaOpLoad;
         emit.uop.src[0] = input_from_copy ? copy_source : input_source;
         emit.uop.dst[0] = (step == 3'd0) ? c0_operand : c1_operand;
-        emit.uop.mem_addr = input_from_copy ? spill_limb_addr(
-            cfg.ws_copy_addr, cfg.log_n,
-                ((step == 3'd0) ? '0 : WsLimbW'(cfg.num_q)) + WsLimbW'(limb)) : cfg.ct_in_addr +
-            AxiAddrW'(HeaderBytes) + ((step == 3'd0) ? '0 : cfg.out_poly_bytes) + input_limb_offset;
+        if (input_from_copy) begin
+          emit.uop.mem_addr = cfg.ws_copy_addr;
+          emit.mem_offset = spill_limb_offset(
+              cfg.log_n, ((step == 3'd0) ? '0 : WsLimbW'(cfg.num_q)) + WsLimbW'(limb));
+        end else begin
+          emit.uop.mem_addr = cfg.ct_in_addr + AxiAddrW'(HeaderBytes) +
+              ((step == 3'd0) ? '0 : cfg.out_poly_bytes);
+          emit.mem_offset = input_limb_offset;
+        end
       end
 
       // Special limbs of one accumulator polynomial into the partial sums of the run
@@ -584,7 +595,8 @@ module snk_ks_stream_uop
             final_run && acc == last_keyed_acc && poly && index == cfg.num_special - 1'b1
           );
           emit.uop.dst[0] = source_write;
-          emit.uop.mem_addr = spill_limb_addr(cfg.ws_acc_addr, cfg.log_n, accp_limb);
+          emit.uop.mem_addr = cfg.ws_acc_addr;
+          emit.mem_offset = spill_limb_offset(cfg.log_n, accp_limb);
         end else begin
           emit.uop.unit = UNIT_BCONV;
           emit.uop.op = BconvOpAccumulate;
@@ -724,7 +736,8 @@ module snk_ks_stream_uop
             emit.uop.op = DmaOpStore;
             emit.uop.src[0] = ntt_out_read;
             emit.uop.dst[0] = operand(RegWsAccP, base_row[PoolC0], 1'b0);
-            emit.uop.mem_addr = spill_limb_addr(cfg.ws_acc_addr, cfg.log_n, accp_limb);
+            emit.uop.mem_addr = cfg.ws_acc_addr;
+            emit.mem_offset = spill_limb_offset(cfg.log_n, accp_limb);
           end
         endcase
       end
@@ -762,8 +775,13 @@ module snk_ks_stream_uop
             emit.uop.src[0].last_read = 1'b1;
             emit.uop.dst[0] = cfg.rescale ? operand(RegWsOut, base_row[PoolC0], 1'b0) :
                 ws_operand(cfg.ws_out, base_row[PoolC0]);
-            emit.uop.mem_addr = cfg.rescale ?
-                spill_limb_addr(cfg.out_spill_addr, cfg.log_n, out_limb) : out_addr;
+            if (cfg.rescale) begin
+              emit.uop.mem_addr = cfg.out_spill_addr;
+              emit.mem_offset   = spill_limb_offset(cfg.log_n, out_limb);
+            end else begin
+              emit.uop.mem_addr = out_base;
+              emit.mem_offset   = out_offset;
+            end
           end
         endcase
       end
@@ -784,7 +802,8 @@ module snk_ks_stream_uop
                                       acc == cfg.outputs - 1'b1 && poly
             );
             emit.uop.dst[0] = store_operand;
-            emit.uop.mem_addr = spill_limb_addr(cfg.out_spill_addr, cfg.log_n, out_limb);
+            emit.uop.mem_addr = cfg.out_spill_addr;
+            emit.mem_offset = spill_limb_offset(cfg.log_n, out_limb);
           end
           3'd2: begin
             emit.uop.unit = UNIT_DMA_RD;
@@ -821,10 +840,12 @@ module snk_ks_stream_uop
             emit.uop.src[0].last_read = 1'b1;
             if (last_group && !cfg.rescale) begin
               emit.uop.dst[0]   = ws_operand(cfg.ws_out, base_row[PoolC0]);
-              emit.uop.mem_addr = out_addr;
+              emit.uop.mem_addr = out_base;
+              emit.mem_offset   = out_offset;
             end else begin
               emit.uop.dst[0]   = operand(RegWsOut, base_row[PoolC0], 1'b0);
-              emit.uop.mem_addr = spill_limb_addr(cfg.out_spill_addr, cfg.log_n, out_limb);
+              emit.uop.mem_addr = cfg.out_spill_addr;
+              emit.mem_offset   = spill_limb_offset(cfg.log_n, out_limb);
             end
           end
         endcase

@@ -453,6 +453,7 @@ module snk_seq_expand
   logic                       in_fire;
   logic                       s1_valid;
   uop_t                       s1_emit_uop;
+  logic       [ AxiAddrW-1:0] s1_mem_offset;
   const_sel_e                 s1_sel;
   logic       [   ConstW-1:0] const_rdata;
   logic       [PrimeIdxW-1:0] const_addr_mux;
@@ -512,11 +513,13 @@ module snk_seq_expand
     if (!rst_n || clear) begin
       s1_valid <= 1'b0;
       s1_emit_uop <= '0;
+      s1_mem_offset <= '0;
       s1_sel <= ConstNone;
     end else begin
       s1_valid <= in_fire;
       if (in_fire) begin
         s1_emit_uop <= in_emit.uop;
+        s1_mem_offset <= in_emit.mem_offset;
         s1_sel <= in_emit.sel;
       end
     end
@@ -524,6 +527,7 @@ module snk_seq_expand
 
   always_comb begin
     s1_uop = s1_emit_uop;
+    s1_uop.mem_addr = s1_emit_uop.mem_addr + s1_mem_offset;
     case (s1_sel)
       ConstHatInv: s1_uop.imm = const_rdata[0*CoeffW+:CoeffW];
       ConstPMod: s1_uop.imm = const_rdata[1*CoeffW+:CoeffW];

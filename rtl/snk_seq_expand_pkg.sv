@@ -202,11 +202,14 @@ package snk_seq_expand_pkg;
   localparam int unsigned ConstFields = 4;
   localparam int unsigned ConstW = ConstFields * CoeffW;
 
-  // One micro-op on its way from a sub-expander to the stream
+  // One micro-op on its way from a sub-expander to the stream. The emit stage
+  // adds mem_offset to uop.mem_addr, so that a long address sum of a
+  // sub-expander is split over two cycles.
   typedef struct packed {
     uop_t                 uop;
     const_sel_e           sel;
     logic [PrimeIdxW-1:0] idx;
+    logic [AxiAddrW-1:0]  mem_offset;
   } emit_t;
 
   // Workspace extent named by a call's load or store
@@ -298,10 +301,15 @@ package snk_seq_expand_pkg;
   } job_cfg_t;
 
   // Limb of a spilled pool in the workspace
+  function automatic logic [AxiAddrW-1:0] spill_limb_offset(input logic [LogNW-1:0] log_n,
+                                                            input logic [WsLimbW-1:0] limb);
+    return (AxiAddrW'(limb) * AxiAddrW'(9)) << (log_n - 1'b1);
+  endfunction
+
   function automatic logic [AxiAddrW-1:0] spill_limb_addr(input logic [AxiAddrW-1:0] base,
                                                           input logic [LogNW-1:0] log_n,
                                                           input logic [WsLimbW-1:0] limb);
-    return base + ((AxiAddrW'(limb) * AxiAddrW'(9)) << (log_n - 1'b1));
+    return base + spill_limb_offset(log_n, limb);
   endfunction
 
   // Key directory entry as held in the directory RAM
