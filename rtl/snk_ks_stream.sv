@@ -71,6 +71,7 @@ module snk_ks_stream
   logic          [AxiAddrW-1:0] group_weight_base;
   logic          [AxiAddrW-1:0] group_rot_offset;
   logic          [AxiAddrW-1:0] output_weight_base;
+  logic          [AxiAddrW-1:0] rotation_weight_addr;
   logic                         fetched;
   dir_entry_t                   entry_held;
   dir_entry_t                   entry;
@@ -464,10 +465,7 @@ module snk_ks_stream
           step <= '0;
           key_addr <= entry.key_addr + AxiAddrW'(HeaderBytes) + key_limb_offset +
               AxiAddrW'(block) * AxiAddrW'(BlockBytes);
-          weight_addr <= group_weight_base + addr_times(
-              cfg.weight_rot_stride, rotation
-          ) + AxiAddrW'(HeaderBytes) + weight_limb_offset +
-              AxiAddrW'(block) * AxiAddrW'(BlockBytes);
+          weight_addr <= rotation_weight_addr + AxiAddrW'(block) * AxiAddrW'(BlockBytes);
           if (entry.galois == GaloisW'(1) && special) begin
             if (last_rotation) begin
               state <= StSpecialEnd;
@@ -747,6 +745,14 @@ module snk_ks_stream
         end
       end
     end
+  end
+
+  // Weight limb of the rotation, a cycle ahead of its read in StRotSetup. The
+  // cycle before that state is StRotFetch or the end of a block, and neither
+  // moves the rotation or the offsets.
+  always_ff @(posedge clk) begin
+    rotation_weight_addr <= group_weight_base + addr_times(cfg.weight_rot_stride, rotation) +
+        AxiAddrW'(HeaderBytes) + weight_limb_offset;
   end
 
   // A block ends after the last accumulator of its second polynomial
