@@ -72,6 +72,9 @@ module snk_ks_stream
   logic          [AxiAddrW-1:0] group_rot_offset;
   logic          [AxiAddrW-1:0] output_weight_base;
   logic          [AxiAddrW-1:0] rotation_weight_addr;
+  logic          [AxiAddrW-1:0] key_limb_next;
+  logic          [AxiAddrW-1:0] weight_limb_next;
+  logic          [AxiAddrW-1:0] input_limb_next;
   logic                         fetched;
   dir_entry_t                   entry_held;
   dir_entry_t                   entry;
@@ -691,10 +694,10 @@ module snk_ks_stream
             weight_limb_offset <= '0;
             input_limb_offset <= '0;
           end else begin
-            key_limb_offset <= key_limb_offset + cfg.limb_bytes;
-            weight_limb_offset <= weight_limb_offset + cfg.limb_bytes;
+            key_limb_offset <= key_limb_next;
+            weight_limb_offset <= weight_limb_next;
             if (!special) begin
-              input_limb_offset <= input_limb_offset + cfg.limb_bytes;
+              input_limb_offset <= input_limb_next;
             end
           end
           position_count <= !position_count;
@@ -747,12 +750,16 @@ module snk_ks_stream
     end
   end
 
-  // Weight limb of the rotation, a cycle ahead of its read in StRotSetup. The
-  // cycle before that state is StRotFetch or the end of a block, and neither
-  // moves the rotation or the offsets.
+  // Sums a cycle ahead of the state that reads them. The cycle before
+  // StRotSetup is StRotFetch or the end of a block, and the one before StNext is
+  // the end of a position, and none of them moves the rotation or the offsets.
   always_ff @(posedge clk) begin
-    rotation_weight_addr <= group_weight_base + addr_times(cfg.weight_rot_stride, rotation) +
-        AxiAddrW'(HeaderBytes) + weight_limb_offset;
+    rotation_weight_addr <= group_weight_base + addr_times(
+        cfg.weight_rot_stride, rotation
+    ) + AxiAddrW'(HeaderBytes) + weight_limb_offset;
+    key_limb_next <= key_limb_offset + cfg.limb_bytes;
+    weight_limb_next <= weight_limb_offset + cfg.limb_bytes;
+    input_limb_next <= input_limb_offset + cfg.limb_bytes;
   end
 
   // A block ends after the last accumulator of its second polynomial
