@@ -71,6 +71,8 @@ module snk_ks_stream
   logic          [AxiAddrW-1:0] group_weight_base;
   logic          [AxiAddrW-1:0] group_rot_offset;
   logic          [AxiAddrW-1:0] output_weight_base;
+  logic          [AxiAddrW-1:0] rotation_offset;
+  logic          [AxiAddrW-1:0] rotation_offset_next;
   logic          [AxiAddrW-1:0] rotation_weight_addr;
   logic          [AxiAddrW-1:0] key_limb_next;
   logic          [AxiAddrW-1:0] weight_limb_next;
@@ -219,6 +221,7 @@ module snk_ks_stream
       input_limb_offset <= '0;
       load_addr <= '0;
       rotation <= '0;
+      rotation_offset <= '0;
       block <= '0;
       set <= 1'b0;
       galois <= GaloisW'(1);
@@ -377,6 +380,7 @@ module snk_ks_stream
               digit <= '0;
               state <= special ? StRotFetch : StInputs;
               rotation <= cfg.after ? group_first : '0;
+              rotation_offset <= cfg.after ? group_rot_offset : '0;
               block <= '0;
               if (lookahead) begin
                 state <= StDigit;
@@ -416,6 +420,7 @@ module snk_ks_stream
               index <= '0;
               target <= '0;
               rotation <= cfg.after ? group_first : '0;
+              rotation_offset <= cfg.after ? group_rot_offset : '0;
               block <= '0;
               if (group_keyed && (limb == '0 || limb == run_first + cfg.down_targets)) begin
                 run_first <= limb;
@@ -475,6 +480,7 @@ module snk_ks_stream
             end else begin
               state <= StRotFetch;
               rotation <= rotation + 1'b1;
+              rotation_offset <= rotation_offset_next;
             end
           end else if (entry.galois != GaloisW'(1)) begin
             state <= StRotKey;
@@ -597,6 +603,7 @@ module snk_ks_stream
                   store_select <= 1'b0;
                   state <= cfg.after ? StWeight : StNext;
                   rotation <= group_first;
+                  rotation_offset <= group_rot_offset;
                   block <= '0;
                   output_weight_base <= cfg.weight_addr + group_rot_offset;
                   weight_addr <= cfg.weight_addr + group_rot_offset + AxiAddrW'(HeaderBytes) +
@@ -644,10 +651,12 @@ module snk_ks_stream
                 if (last_block) begin
                   block <= '0;
                   rotation <= rotation + 1'b1;
+                  rotation_offset <= rotation_offset_next;
                   weight_addr <= weight_addr + cfg.weight_rot_stride - AxiAddrW'(
                       BlockBytes) * (AxiAddrW'(num_blocks) - 1'b1);
                   if (last_rotation) begin
                     rotation <= group_first;
+                    rotation_offset <= group_rot_offset;
                     step <= 3'd5;
                   end
                 end
@@ -702,6 +711,7 @@ module snk_ks_stream
           end
           position_count <= !position_count;
           rotation <= cfg.after ? group_first : '0;
+          rotation_offset <= cfg.after ? group_rot_offset : '0;
           block <= '0;
           state <= next_special ? StRotFetch : StInputs;
           if (next_digits) begin
@@ -737,6 +747,7 @@ module snk_ks_stream
           state <= StRotFetch;
           block <= '0;
           rotation <= rotation + 1'b1;
+          rotation_offset <= rotation_offset_next;
           if (last_rotation) begin
             acc   <= '0;
             poly  <= 1'b0;
@@ -751,12 +762,14 @@ module snk_ks_stream
   end
 
   // Sums a cycle ahead of the state that reads them. The cycle before
-  // StRotSetup is StRotFetch or the end of a block, and the one before StNext is
-  // the end of a position, and none of them moves the rotation or the offsets.
+  // StRotSetup is StRotFetch or the end of a block, the one before StNext ends a
+  // position, and the one before a step of the rotation holds it, so none of
+  // them moves the rotation or the offsets. rotation_offset is always the
+  // rotation times the weight stride.
   always_ff @(posedge clk) begin
-    rotation_weight_addr <= group_weight_base + addr_times(
-        cfg.weight_rot_stride, rotation
-    ) + AxiAddrW'(HeaderBytes) + weight_limb_offset;
+    rotation_offset_next <= rotation_offset + cfg.weight_rot_stride;
+    rotation_weight_addr <= group_weight_base + rotation_offset + AxiAddrW'(HeaderBytes) +
+        weight_limb_offset;
     key_limb_next <= key_limb_offset + cfg.limb_bytes;
     weight_limb_next <= weight_limb_offset + cfg.limb_bytes;
     input_limb_next <= input_limb_offset + cfg.limb_bytes;
