@@ -88,18 +88,20 @@ and the NTT unit) shows a miss of several nanoseconds there that is not a
 logic depth. CPU time and peak memory are those of synthesis alone, as its log
 gives them, with two threads on the shared build machine.
 
-Every row but the converter's was synthesized from the RTL of commit 7202818,
-the RTL of this release, with that commit's constraints and scripts, by the
-targets of ``make synth`` run two at a time on two cores of the shared build
-machine. They took 52 minutes of wall time in all. The converter's row comes
-from commit 987588e, which registers its multipliers' shared operands once per
-group of eight lanes (see below). It was synthesized with two threads on two
-cores that a test run shared. The rows of snk_cmd, snk_pwr and
-snk_spad_bank came out with the same cells and slacks as at their earlier
-commits. The other units' sources, or the package that they all import, have
-changed since. In the full build the package's scratchpad row fields grew
-from 16 to 18 bits, so that they cover the scratchpad at the narrowest lane
-count, and every unit that carries a scratchpad row address was built again.
+The rows of snk_seq, snk_dma, snk_ntt, snk_lanes, snk_auto and snk_bconv were
+synthesized from the RTL of commit d93cdf8, which adds the streamed placement,
+by the targets of ``make synth`` on two cores of the shared build machine that
+test runs and other builds shared. The streamed placement widens every operand
+of a micro-op by a block bit and a region bit, so every unit that takes
+micro-ops was built again. The lanes and the converter were timed on their
+netlists of commit 56967b8 and the mover on that of commit 1eb1b74.
+Synthesis at commit d93cdf8, whose changes lie in the sequencer, gave the
+same netlists byte for byte, and for the automorphism unit the one that was
+timed. The other rows come from commit 7202818, the RTL
+of the last release, with that commit's constraints and scripts, where the
+targets ran two at a time and took 52 minutes of wall time in all. At commit
+d93cdf8 snk_cmd and snk_pwr still synthesize to the cells and estimates of
+their rows. The scratchpad parts were not synthesized again.
 
 The crossbar part's timing step reads the netlist and both of the bank's
 timing models. It ran twice on the netlist of commit 7202818, with the same
@@ -134,27 +136,27 @@ has 18,854 port bits.
      - 9.4
      - 285
    * - snk_seq
-     - 7202818
-     - 326,546
+     - d93cdf8
+     - 381,621
      - 16
-     - 25
-     - 164.9
+     - 36
+     - 120.3
      - -80.0
-     - 854.8
+     - 841.0
      - -80.0
-     - 116
-     - 1,814
+     - 256
+     - 2,065
    * - snk_dma
-     - 7202818
-     - 148,880
+     - d93cdf8
+     - 148,810
      - 0
-     - 12
-     - 218.6
-     - -25.8
-     - 759.2
-     - -29.9
-     - 37
-     - 853
+     - 150
+     - 304.4
+     - -24.7
+     - 739.8
+     - -29.3
+     - 55
+     - 857
    * - snk_spad_bank
      - 7202818
      - 21,202
@@ -200,29 +202,29 @@ has 18,854 port bits.
      - 632
      - 6,856
    * - snk_ntt
-     - 7202818
-     - 655,235
+     - d93cdf8
+     - 655,977
      - 168
-     - 12
-     - -2,686.1
+     - 0
+     - -2,799.6
      - -19.8
-     - 48.9
-     - -40.6
-     - 331
-     - 3,428
+     - 96.5
+     - -42.4
+     - 334
+     - 3,381
    * - snk_lanes
-     - 7202818
-     - 592,990
+     - d93cdf8
+     - 591,700
      - 168
-     - 2
-     - -2,813.6
+     - 11
+     - -2,833.2
      - -20.4
-     - 156.4
+     - 146.7
      - -39.6
-     - 232
-     - 3,079
+     - 317
+     - 2,984
    * - snk_auto
-     - 7202818
+     - d93cdf8
      - 78,157
      - 0
      - 612
@@ -230,19 +232,19 @@ has 18,854 port bits.
      - -46.0
      - 827.2
      - -39.2
-     - 29
-     - 513
+     - 34
+     - 519
    * - snk_bconv
-     - 987588e
-     - 567,082
+     - d93cdf8
+     - 567,456
      - 168
-     - 6
-     - -2,816.7
+     - 2
+     - -2,820.2
      - -19.3
-     - 156.5
+     - 144.5
      - -46.7
-     - 263
-     - 2,845
+     - 296
+     - 2,866
    * - snk_pwr
      - 7202818
      - 490
@@ -257,14 +259,18 @@ has 18,854 port bits.
 
 Every unit and part meets 450 MHz at the slow corner by the estimate, and the
 crossbar part by its STA too, with 117.7 ps at WC. The converter meets it with
-6 ps to spare. At commit 7202818 it missed by 2 ps (571,804 cells), on a path from the table coefficient ``x2_coeff[20]`` to
+2 ps to spare, against 6 ps at commit 987588e, before the accumulating
+conversion. At commit 7202818 it missed by 2 ps (571,804 cells), on a path
+from the table coefficient ``x2_coeff[20]`` to
 ``g_lane[15].g_follow.u_modmul.s1_hi[53]``. That path was of the same kind as
 at commit 85c30ef, where it had 17 ps to spare. The converter's own RTL had not
 changed in between, but synthesis draws the cells anew after any change of its
 input text, here the wider row fields, and a latest path can then move by tens
 of picoseconds either way. The NTT unit fell from 79 to 12 ps and the lanes
-from 31 to 2 ps in the same way. The margins of the datapath units are small
-because synthesis trades any spare time for area.
+from 31 to 2 ps in the same way. At commit d93cdf8 the lanes have 11 ps to
+spare and the NTT unit 0 ps. The NTT unit's RTL has not changed since, but its
+micro-op port is wider. The margins of the datapath units are small because
+synthesis trades any spare time for area.
 
 At commit 7202818 a build of the converter for speed (``SYNTH_GOAL=speed`` on
 its target) met the clock easily, at a period of 1,377 ps, but took 858,574
@@ -273,13 +279,29 @@ effort kept its default netlist, byte for byte, and the best of four builds
 from other seeds still missed by under 1 ps. Neither was kept, and the RTL was
 changed instead, as described below.
 
-The sequencer came to 326,546 cells with 25 ps to spare, on a path in the
-expander from the layer setup (``u_expand.u_setup.cfg[327]``) to
-``u_expand.u_ks.weight_limb_offset[36]``. The mover drives its write data,
-strobes, last and read ready from registers now, so the path to
-``m_axi_wdata`` that left it 3 ps at commit 496593c is gone. Its latest path
-runs from the unpacker's fill count (``u_unpack.fill[11]``) to the output
-``pwr.mem_active``, with 12 ps to spare.
+The sequencer came to 381,621 cells with 36 ps to spare, on a path in the
+streamed key-switch expander from the group's first rotation
+(``u_expand.u_ks_stream.group_first[0]``) through its product with the weight
+stride to ``u_expand.u_ks_stream.group_weight_base[39]``. As merged, at commit
+56967b8 (380,912 cells), the streamed placement missed by 186 ps, on a path
+from ``group_first`` through the limb product of a workspace address and a
+40-bit add into the emit register (``u_expand.s1_emit_uop[39]``, the top bit of
+``mem_addr``). Three changes brought it in, and none of them moves a micro-op
+or a cycle. The stream builder gives a workspace or output address as a base
+and a limb offset, which the emit stage adds on its way into the FIFO (commit
+a64be6c). The rotation's weight address and the next position's limb offsets
+are registered a cycle ahead of the states that read them (commits f73bc72
+and 1eb1b74), which left a miss of 23 ps from the rotation through its
+product with the weight stride. The rotation's weight offset now steps with
+the rotation instead (commit d93cdf8). At commit 7202818 the sequencer had 25
+ps to spare, on a path from the layer setup to
+``u_expand.u_ks.weight_limb_offset[36]``.
+
+The mover drives its write data, strobes, last and read ready from registers
+now, so the path to ``m_axi_wdata`` that left it 3 ps at commit 496593c is
+gone. Its latest path runs from ``rst_n`` to the output ``pwr.mem_active``,
+with 150 ps to spare. At commit 7202818 it started at the unpacker's fill count
+(``u_unpack.fill[11]``) and had 12 ps to spare.
 
 Earlier, at commit e65341b, the NTT unit missed by 163 ps, the lanes by 245 ps
 and the converter by 186 ps. The multiplier's final subtractions and the
@@ -288,7 +310,8 @@ after the quotient estimate is longer than about 20 bits, and the NTT unit
 registers its decoded pass and rebalances the butterfly stages.
 
 The latest paths of the NTT unit and the lanes start at a register whose
-value every lane shares (mu in the NTT unit, the prime q in the lanes).
+value every lane shares (mu in both, where at commit 7202818 the lanes' path
+started at the prime q).
 Synthesis merges the per-lane copies of such a register into one, because they
 always hold equal values, so the path crosses a buffer tree to all 64 lanes (32
 butterflies in the NTT unit) before it enters a multiplier. The converter's
@@ -317,8 +340,10 @@ only where none of these reads is valid, and that must be known a cycle ahead.
 Those two units are left as they are for now.
 
 With the copies, the converter's latest path lies inside one group of eight
-lanes, from a multiplier's ``s2_mu`` into its quotient product, and the path
-from the coefficient is no longer the latest.
+lanes. At commit 987588e it ran from a multiplier's ``s2_mu`` into its
+quotient product, and at commit d93cdf8 it runs from the coefficient copy of
+group 7 (``x2_coeff[7]``) into the first product of lane 59, one of that
+group's lanes.
 
 .. list-table:: Latest paths by the estimate, ``make synth``
    :header-rows: 1
@@ -328,20 +353,25 @@ from the coefficient is no longer the latest.
      - Latest path
      - Estimate (ps)
    * - snk_ntt
-     - 7202818
+     - d93cdf8
      - ``g_butterfly[0].u_butterfly.u_base_mul.s2_mu[1]`` to
-       ``g_butterfly[27].u_butterfly.u_lane_mul.s3_lo[54]``
-     - 12
+       ``g_butterfly[9].u_butterfly.u_lane_mul.s3_lo[55]``
+     - 0
    * - snk_lanes
-     - 7202818
-     - ``u_datapath.g_lane[0].g_lead.u_modmul.s4_q[2]`` to
-       ``u_datapath.g_lane[33].g_follow.u_modmul.s5_lo[37]``
-     - 2
+     - d93cdf8
+     - ``u_datapath.g_lane[0].g_lead.u_modmul.s2_mu[1]`` to
+       ``u_datapath.g_lane[31].g_follow.u_modmul.s3_lo[55]``
+     - 11
    * - snk_bconv
-     - 987588e
-     - ``g_lane[24].g_follow.u_modmul.s2_mu[1]`` to
-       ``g_lane[27].g_follow.u_modmul.s3_lo[55]``
-     - 6
+     - d93cdf8
+     - ``x2_coeff[7][2]`` to
+       ``g_lane[59].g_follow.u_modmul.s1_lo[53]``
+     - 2
+   * - snk_seq
+     - d93cdf8
+     - ``u_expand.u_ks_stream.group_first[0]`` to
+       ``u_expand.u_ks_stream.group_weight_base[39]``
+     - 36
 
 Full-build scratchpad in parts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
