@@ -8,7 +8,7 @@ RTL_full := rtl/snk_rtl.f
 RTL_reduced := rtl/snk_reduced.f
 SIM_FILES := rtl/snk_chk.f
 
-.PHONY: all lint test test-rows test-release test-streamed test-model accuracy elab formal clean
+.PHONY: all lint test test-rows test-release test-streamed test-model accuracy stream-rotsum stream-conv elab formal clean
 
 all: lint test elab
 
@@ -70,6 +70,14 @@ accuracy:
 	  --wall-timeout $(ACCURACY_TIMEOUT)
 	grep -h "test_accuracy" $(ACCURACY_BUILD)/$(ACCURACY_ROW)/run.log
 	$(PYTHON) dv/model/accuracy.py $(ACCURACY_BUILD)/$(ACCURACY_ROW).txt
+
+# Streamed runs at N = 2^16 with 32 limbs, outside make test (one to three hours each). Each
+# target runs its one row in a build folder of its own, so the two can run side by side.
+LONG_TIMEOUT ?= 14400
+
+stream-rotsum stream-conv: stream-%:
+	$(PYTHON) dv/run_tests.py --list dv/tests_long.txt --known /dev/null --build build/long-$* \
+	  --only '^top-stream_$*_2p16$$' --jobs 1 --timeout $(LONG_TIMEOUT)
 
 # Synthesis lint of the whole design
 elab: $(foreach build,$(TOPS),elab-$(build))

@@ -372,3 +372,143 @@
       snk_model_free(handle);
     end
   endtask
+
+  // Busy cycles of a unit are the cycles of the run with its clock enable on
+  task automatic report_stream_run(input string where, output real read_percent);
+    longint unsigned running;
+    longint unsigned beats;
+    longint unsigned off[4];
+    longint unsigned dead_banks;
+    longint unsigned awake_banks;
+    string names[4] = '{"NTT", "base converter", "lanes", "mover"};
+    string line = "";
+
+    read_perf("PERF_CYCLES", running);
+    read_perf("PERF_RD_BEATS", beats);
+    read_perf("PERF_NTT_OFF", off[GATE_NTT]);
+    read_perf("PERF_BCONV_OFF", off[GATE_BCONV]);
+    read_perf("PERF_LANES_OFF", off[GATE_LANES]);
+    read_perf("PERF_DMA_OFF", off[GATE_DMA]);
+    read_perf("PERF_DEAD_BANKS", dead_banks);
+    read_perf("PERF_AWAKE_BANKS", awake_banks);
+    read_percent = 0.0;
+    if (running == 0) begin
+      fail(where, "PERF_CYCLES is zero after the run");
+      return;
+    end
+    read_percent = 100.0 * real'(beats) / real'(running);
+    note(where, $sformatf("counters: %0d cycles, %0d read beats, read data %0.1f%%", running, beats,
+                          read_percent));
+    foreach (names[gate]) begin
+      if (off[gate] > running) fail(where, $sformatf("%s off %0d cycles of %0d", names[gate], off[gate], running));
+      line = {line, $sformatf("%s%s %0d busy, %0.1f%% off", (gate == 0) ? "" : "; ", names[gate],
+                              running - off[gate], 100.0 * real'(off[gate]) / real'(running))};
+    end
+    note(where, {"clock enables: ", line});
+    note(where, $sformatf("banks: %0d dead and %0d awake bank-cycles, %0.1f banks awake on average",
+                          dead_banks, awake_banks, real'(awake_banks) / real'(running)));
+    note(where, $sformatf(
+         "probes: %0d cycles, read data %0.1f%%, NTT off %0.1f%%, base converter off %0.1f%%, lanes off %0.1f%%, mover off %0.1f%%, %0d dead bank-cycles, peak %0d live and %0d awake banks",
+         read_monitor.cycles, read_monitor.percent(), power_monitor.off_percent(GATE_NTT),
+         power_monitor.off_percent(GATE_BCONV), power_monitor.off_percent(GATE_LANES),
+         power_monitor.off_percent(GATE_DMA), power_monitor.dead_bank_cycles, power_monitor.peak_live,
+         power_monitor.peak_awake));
+
+    // Counters and probes must agree within a few cycles of window edges
+    if (beats > read_monitor.beats + 64 || read_monitor.beats > beats + 64)
+      fail(where, $sformatf("PERF_RD_BEATS %0d, monitor counted %0d", beats, read_monitor.beats));
+    foreach (names[gate]) begin
+      real counted = 100.0 * real'(off[gate]) / real'(running);
+      if (counted > power_monitor.off_percent(gate) + 1.0 || counted < power_monitor.off_percent(gate) - 1.0)
+        fail(where, $sformatf("%s off %0.1f%% by its counter, %0.1f%% by the clock-enable probe", names[gate],
+                              counted, power_monitor.off_percent(gate)));
+    end
+    if (dead_banks < power_monitor.dead_bank_cycles)
+      fail(where, $sformatf("PERF_DEAD_BANKS %0d below the probe's %0d", dead_banks,
+                            power_monitor.dead_bank_cycles));
+    if (power_monitor.dead_bank_cycles != 0)
+      fail(where, $sformatf("probe saw %0d dead bank-cycles, first bank %0d at cycle %0d",
+                            power_monitor.dead_bank_cycles, power_monitor.first_dead_bank,
+                            power_monitor.first_dead_cycle));
+  endtask
+
+  // One long streamed job with the counters cleared and the monitors over its whole run
+  task automatic run_stream_measured(input string where, input job_t job, input longint unsigned limit,
+                                     output real read_percent);
+    record_t record;
+    ring_setup(4);
+    poison_apart(job);
+    post_job(job);
+    host.write_reg("IRQ_ENABLE", host.field_value("IRQ.DONE", 1));
+    host.write_reg("CTRL", constant_field("CTRL.PERF_CLEAR"));
+    set_enable(1);
+    doorbell();
+    wait_status("STATUS.RUNNING", 1, 2000);
+    read_monitor.start();
+    power_monitor.start();
+    finish_job(job, limit, record);
+    read_monitor.stop();
+    power_monitor.stop();
+    note(where, $sformatf("job took %0d cycles, status %0d", record.cycles, record.status));
+    wait_irq(200);
+    service_irq(host.field_value("IRQ.DONE", 1));
+    report_stream_run(where, read_percent);
+  endtask
+
+  // The budget run of the streamed placement: n = 32, k = 12, dnum 3, eight keyed rotations and
+  // O = 1 at N = 2^16 with full bandwidth. The model's plan is J = 1, H = 1, T_d = 5 and two
+  // digit buffers in 31 slots, and the call reads 17.48 M beats, so read data on 80% of cycles
+  // means about 21.9 M cycles.
+  task automatic test_stream_rotsum_2p16();
+    job_t job;
+    int handle;
+    real read_percent;
+
+    require_log_n(16);
+    watchdog.set_budget(60_000_000, "stream_rotsum_2p16");
+    mem.set_full_bandwidth(200);
+    handle = new_case(seed_value * 59 + 1);
+    case_set(handle, "op", 2);
+    case_set(handle, "log_n", 16);
+    case_set(handle, "top", 31);
+    case_set(handle, "special", 12);
+    case_set(handle, "dnum", 3);
+    case_set(handle, "rotations", 8);
+    case_set(handle, "outputs", 1);
+    for (int r = 0; r < 7; r++) case_set(handle, $sformatf("rot%0d", r), 1 << r);
+    case_set(handle, "rot7", (1 << 15) - 1);
+    case_set(handle, "ws_size", -2);
+    case_set(handle, "tag", 32'h5216_0020);
+    if (!load_case(handle, CaseBase, job)) return;
+    expect_streamed(handle, "32 limbs at 2^16");
+    if (streamed_rule() && workspace_size(job) != 56 * 294_912)
+      fail("tb", $sformatf("the model gives %0d bytes of workspace, the plan 56 limbs (16,515,072 bytes)",
+                           workspace_size(job)));
+    run_stream_measured("test_stream_rotsum_2p16", job, 58_000_000, read_percent);
+    if (read_percent < 80.0)
+      fail("test_stream_rotsum_2p16", $sformatf("read data on %0.1f%% of cycles, aim 80%%", read_percent));
+    snk_model_free(handle);
+  endtask
+
+  // A 3x3 layer at N = 2^16 on 32 limbs: one channel of 128x256 in, one out, stride 1. The
+  // kernel call streams eight keyed rotations as the budget run does, and the group's rescale,
+  // the placement by 0 and the final rescale stream without keys. A layer with a channel sum or
+  // a second group adds a keyed call of about 1,500 limbs read (about 7 M cycles) each, which
+  // would take the run past the few hours a long row may take in the simulator.
+  task automatic test_stream_conv_2p16();
+    job_t job;
+    int handle;
+    real read_percent;
+
+    require_log_n(16);
+    watchdog.set_budget(80_000_000, "stream_conv_2p16");
+    mem.set_full_bandwidth(200);
+    handle = new_case(seed_value * 61 + 1);
+    setup_conv(handle, 16, 31, 12, 3, 128, 256, 1, 1, 1, 3, 1, 0);
+    case_set(handle, "ws_size", -2);
+    case_set(handle, "tag", 32'h5216_0c01);
+    if (!load_case(handle, CaseBase, job)) return;
+    expect_streamed(handle, "layer on 32 limbs at 2^16");
+    run_stream_measured("test_stream_conv_2p16", job, 78_000_000, read_percent);
+    snk_model_free(handle);
+  endtask
