@@ -492,9 +492,9 @@
 
   // A 3x3 layer at N = 2^16 on 32 limbs: one channel of 128x256 in, one out, stride 1. The
   // kernel call streams eight keyed rotations as the budget run does, and the group's rescale,
-  // the placement by 0 and the final rescale stream without keys. A layer with a channel sum or
-  // a second group adds a keyed call of about 1,500 limbs read (about 7 M cycles) each, which
-  // would take the run past the few hours a long row may take in the simulator.
+  // the placement by 0 and the final rescale stream without keys. We keep it to one keyed call
+  // so that it runs about as long as the budget run. A channel sum, a second group or a
+  // replication each adds a keyed call that reads about 1,600 limbs (7.4 M beats).
   task automatic test_stream_conv_2p16();
     job_t job;
     int handle;
