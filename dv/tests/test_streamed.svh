@@ -481,7 +481,7 @@
     case_set(handle, "tag", 32'h5216_0020);
     if (!load_case(handle, CaseBase, job)) return;
     expect_streamed(handle, "32 limbs at 2^16");
-    if (streamed_rule() && workspace_size(job) != 56 * 294_912)
+    if (workspace_size(job) != 56 * 294_912)
       fail("tb", $sformatf("the model gives %0d bytes of workspace, the plan 56 limbs (16,515,072 bytes)",
                            workspace_size(job)));
     run_stream_measured("test_stream_rotsum_2p16", job, 58_000_000, read_percent);
