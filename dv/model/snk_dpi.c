@@ -974,9 +974,26 @@ static void to_beat(const uint8_t *src, size_t avail, uint32_t *beat) {
   }
 }
 
+void snk_model_drop_keys(int h) {
+  snk_case_t *c = get(h);
+  if (!c || !c->built) return;
+  for (int i = 0; i < c->nkeys; i++) snk_key_free(&c->ctx, &c->keys[i]);
+  for (int i = 0; i < c->nweights; i++) snk_pt_free(&c->weights[i]);
+  for (int i = 0; i < c->nmasks; i++) snk_pt_free(&c->masks[i]);
+}
+
+/* The size stays, because the "end" address is taken from it */
+void snk_model_drop_image(int h) {
+  snk_case_t *c = get(h);
+  if (!c || !c->built) return;
+  free(c->im.data);
+  c->im.data = NULL;
+  c->im.cap = 0;
+}
+
 void snk_model_image_beat(int h, long long offset, uint32_t *beat) {
   snk_case_t *c = get(h);
-  if (!c || !c->built || offset < 0 || (size_t)offset >= c->im.size) {
+  if (!c || !c->built || !c->im.data || offset < 0 || (size_t)offset >= c->im.size) {
     memset(beat, 0, 64);
     return;
   }

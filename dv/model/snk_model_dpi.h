@@ -16,6 +16,8 @@ extern "C" {
  * SystemVerilog side:
  *   import "DPI-C" function int      snk_model_new(input int seed);
  *   import "DPI-C" function void     snk_model_free(input int h);
+ *   import "DPI-C" function void     snk_model_drop_keys(input int h);
+ *   import "DPI-C" function void     snk_model_drop_image(input int h);
  *   import "DPI-C" function int      snk_model_set(input int h, input string name, input longint value);
  *   import "DPI-C" function int      snk_model_build(input int h);
  *   import "DPI-C" function int      snk_model_predict(input int h);
@@ -43,6 +45,15 @@ int snk_model_new(int seed);
 
 /* Release a case and all its memory. */
 void snk_model_free(int h);
+
+/*
+ * Release the keys, weights and masks of a built case, whose image already holds them,
+ * and later its image, once that is in device memory. Its codes, addresses and
+ * expected outputs stay, and image beats read after the image is dropped are zero. A
+ * case at N = 2^16 on 32 limbs holds about 2 GB in these.
+ */
+void snk_model_drop_keys(int h);
+void snk_model_drop_image(int h);
 
 /*
  * Set one case parameter before snk_model_build; returns 0, or -1 for an

@@ -12,6 +12,10 @@
   int unsigned ring_tail = 0;
   int unsigned next_record = 0;
 
+  // Cases at N = 2^16 on 32 limbs hold about 2 GB of keys and image in the model. With this
+  // set, load_case releases them as soon as device memory holds the image.
+  bit lean_cases = 0;
+
   // One reference-model job
   typedef struct {
     int              handle;
@@ -291,7 +295,9 @@
       fail("tb", "reference model could not build the case");
       return 0;
     end
+    if (lean_cases) snk_model_drop_keys(handle);
     beats = snk_tb_model_load(handle, base);
+    if (lean_cases) snk_model_drop_image(handle);
     job.desc = snk_model_addr(handle, "desc");
     job.context_addr = snk_model_addr(handle, "ctx");
     desc.load(job.desc);

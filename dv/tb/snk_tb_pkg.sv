@@ -19,6 +19,8 @@ package snk_tb_pkg;
   // Reference model
   import "DPI-C" function int snk_model_new(input int seed);
   import "DPI-C" function void snk_model_free(input int h);
+  import "DPI-C" function void snk_model_drop_keys(input int h);
+  import "DPI-C" function void snk_model_drop_image(input int h);
   import "DPI-C" function int snk_model_set(input int h, input string name, input longint value);
   import "DPI-C" function int snk_model_build(input int h);
   import "DPI-C" function int snk_model_predict(input int h);

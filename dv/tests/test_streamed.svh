@@ -466,6 +466,7 @@
 
     require_log_n(16);
     watchdog.set_budget(60_000_000, "stream_rotsum_2p16");
+    lean_cases = 1;
     mem.set_full_bandwidth(200);
     handle = new_case(seed_value * 59 + 1);
     case_set(handle, "op", 2);
@@ -502,6 +503,7 @@
 
     require_log_n(16);
     watchdog.set_budget(80_000_000, "stream_conv_2p16");
+    lean_cases = 1;
     mem.set_full_bandwidth(200);
     handle = new_case(seed_value * 61 + 1);
     setup_conv(handle, 16, 31, 12, 3, 128, 256, 1, 1, 1, 3, 1, 0);
