@@ -8,7 +8,7 @@ RTL_full := rtl/snk_rtl.f
 RTL_reduced := rtl/snk_reduced.f
 SIM_FILES := rtl/snk_chk.f
 
-.PHONY: all lint test test-rows test-release test-streamed test-model accuracy stream-rotsum stream-conv elab formal clean
+.PHONY: all lint test test-rows test-release test-streamed test-model accuracy stream-rotsum stream-conv stream-layer elab formal clean
 
 all: lint test elab
 
@@ -75,7 +75,7 @@ accuracy:
 # target runs its one row in a build folder of its own, so the two can run side by side.
 LONG_TIMEOUT ?= 14400
 
-stream-rotsum stream-conv: stream-%:
+stream-rotsum stream-conv stream-layer: stream-%:
 	$(PYTHON) dv/run_tests.py --list dv/tests_long.txt --known /dev/null --build build/long-$* \
 	  --only '^top-stream_$*_2p16$$' --jobs 1 --timeout $(LONG_TIMEOUT)
 

@@ -102,6 +102,7 @@
       "stream_ws_size": test_stream_ws_size();
       "stream_rotsum_2p16": test_stream_rotsum_2p16();
       "stream_conv_2p16": test_stream_conv_2p16();
+      "stream_layer_2p16": test_stream_layer_2p16();
       "spill_outputs": test_spill_outputs();
       "spill_special": test_spill_special();
       default: fail("tb", $sformatf("no test named %s", name));

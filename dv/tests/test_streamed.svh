@@ -514,3 +514,25 @@
     run_stream_measured("test_stream_conv_2p16", job, 78_000_000, read_percent);
     snk_model_free(handle);
   endtask
+
+  // A 3x3 layer at N = 2^16 on 32 limbs with a keyed call of every kind: two channels of 64x128
+  // in and out, stride 1, so p = 2, G = 1 and m = 2. The kernel call streams eight keyed
+  // rotations, and the channel sum, the placement of copy 1 and the replication one each.
+  task automatic test_stream_layer_2p16();
+    job_t job;
+    int handle;
+    real read_percent;
+
+    require_log_n(16);
+    watchdog.set_budget(120_000_000, "stream_layer_2p16");
+    lean_cases = 1;
+    mem.set_full_bandwidth(200);
+    handle = new_case(seed_value * 67 + 1);
+    setup_conv(handle, 16, 31, 12, 3, 64, 128, 2, 2, 1, 3, 1, 0);
+    case_set(handle, "ws_size", -2);
+    case_set(handle, "tag", 32'h5216_0c02);
+    if (!load_case(handle, CaseBase, job)) return;
+    expect_streamed(handle, "two-channel layer on 32 limbs at 2^16");
+    run_stream_measured("test_stream_layer_2p16", job, 118_000_000, read_percent);
+    snk_model_free(handle);
+  endtask
