@@ -71,8 +71,8 @@ accuracy:
 	grep -h "test_accuracy" $(ACCURACY_BUILD)/$(ACCURACY_ROW)/run.log
 	$(PYTHON) dv/model/accuracy.py $(ACCURACY_BUILD)/$(ACCURACY_ROW).txt
 
-# Streamed runs at N = 2^16 with 32 limbs, outside make test (one to three hours each). Each
-# target runs its one row in a build folder of its own, so the two can run side by side.
+# Streamed runs at N = 2^16 with 32 limbs, outside make test (half an hour to an hour each).
+# Each target runs its one row in a build folder of its own, so they can run side by side.
 LONG_TIMEOUT ?= 14400
 
 stream-rotsum stream-conv stream-layer: stream-%:
