@@ -28,6 +28,15 @@ and the budget of the documents again, and checked the accumulated
 conversion, the order of stores and loads by pool region, and abort, bus
 errors and reset, and found them to hold.
 
+DR-30 and DR-31 come from a third review, of the documents as built. It
+worked the 32-limb rotation sum and the few-limbs case at 2^16, the layer
+whose kernel call has more weight groups than kernel rotations, in-place
+rotation sums in two groups, streamed calls without keys, the workspace
+formula per opcode and a workspace one unit too small through the text. It
+checked the accumulated conversion against the centred one bit for bit and
+compared an independent reading of the slot rule with the reference model
+on 183 random streamed calls, and found these to hold.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 34 7 30 23
@@ -424,3 +433,30 @@ errors and reset, and found them to hold.
        expander's checker does not assert the region rule, no directed
        top-level row runs a streamed channel sum in place, and no row
        reports the idle read cycles that the rule saves.
+   * - DR-30
+     - A keyed ROTSUM at 2^16 with n = 32, k = 12, dnum 3, R = 2, O = 3 and
+       directory entries g = 1 and g = 5 runs with the weights after
+       ModDown, and its rotation by 0 has no special part. The ModDown pass
+       named only accumulators with a special part, but the ends of a
+       special and of a Q limb named every accumulator, which gives
+       ``(acc − NTT(stale slot))·P^-1`` for the rotation by 0 in place of
+       ``acc·P^-1``. The RTL already skipped that accumulator.
+     - low
+     - The micro-op order names accumulators with a special part at both
+       ends of a limb, and says that the accumulator of a rotation by 0
+       with the weights after ModDown is only scaled by ``P^-1``.
+     - The expander test's calls with the weights after ModDown and a
+       rotation by 0 (unit-expand-stream, unit-expand-stream-2p14), and
+       top-red-stream_layer, bit-exact.
+   * - DR-31
+     - The Capacity section said that every call fits streamed, with no
+       condition on the build. A build of 8 lanes, 64 banks of 512 rows and
+       MAX_LOG_N 16 is within the build parameters' ranges, but has 4 slots
+       at 2^16, where the smallest streamed call needs 10, so every call at
+       2^16 ends with CAPACITY there.
+     - low
+     - The claim is made for the two builds of this release, and a build
+       with other parameters needs at each N at least the slots of the
+       largest streamed placement at J = 1, which the section tabulates.
+     - The model's limits sweep (``make test-model``) on both builds. No
+       other build is tested.

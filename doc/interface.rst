@@ -638,9 +638,12 @@ scratchpad in whole limb slots. It first tries to keep every buffer
 resident. If they do not fit, a keyed call tries again with some of them
 kept in the workspace (spilled), and the last try is the streamed placement,
 which keeps only what the current limb needs and loads the rest from device
-memory as its limb comes up. Every call within the ranges of the descriptor
-and the context fits streamed, so a job ends with CAPACITY only when its
-workspace is too small, or when a CONV has G or m above 64. The outcome
+memory as its limb comes up. On both builds of this release every call within
+the ranges of the descriptor and the context fits streamed, so a job ends
+with CAPACITY only when its workspace is too small, or when a CONV has G or
+m above 64. A build with other parameters has the same property when its
+scratchpad holds, at each N it supports, at least the slots of the largest
+streamed placement at J = 1 (table below). The outcome
 depends only on the descriptor, the context header, the input header, the
 key directory and the build parameters, as below, where ⌈x⌉ rounds up and
 ⌊x⌋ rounds down.

@@ -833,17 +833,25 @@ special limbs first, and does this for position p:
    block ring, and the lanes form the chain, the c0 term and the
    accumulation as in release 1.0. At a special limb a rotation by 0 adds
    nothing.
-5. End of a special limb. For each accumulator polynomial the lanes multiply
+5. End of a special limb. For each polynomial of an accumulator with a
+   special part the lanes multiply
    by the special hat inverse into the temporary, the NTT unit takes it to
    coefficient form, and the mover stores it to the special accumulator
    pool.
-6. End of a Q limb. For each accumulator polynomial the NTT unit transforms
-   its ModDown partial sum into the transform output, and the lanes form
-   ``(acc − out)·P^-1`` into store staging, or in place with the weights
-   after ModDown. With the weights before ModDown the mover stores the limb
+6. End of a Q limb. For each polynomial of an accumulator with a special
+   part the NTT unit transforms its ModDown partial sum into the transform
+   output, and the lanes form ``(acc − out)·P^-1`` into store staging, or in
+   place with the weights after ModDown. An accumulator without one gets
+   ``acc·P^-1``. With the weights before ModDown the mover stores the limb
    to the output, or to the outputs pool when the call rescales. With the
    weights after ModDown the group then weights its rotations into all
    outputs.
+
+With the weights after ModDown the accumulator of a rotation by 0 has no
+special part, because the rotation needs no key. The ModDown pass and step 5
+skip it, and step 6 only scales it by ``P^-1``, which gives the input limb
+back exactly. With the weights before ModDown every accumulator of a keyed
+call has a special part.
 
 With RESCALE the rescale step of release 1.0 with spilled outputs follows
 the last group.
