@@ -445,9 +445,9 @@ on 183 random streamed calls, and found these to hold.
      - The micro-op order names accumulators with a special part at both
        ends of a limb, and says that the accumulator of a rotation by 0
        with the weights after ModDown is only scaled by ``P^-1``.
-     - The expander test's calls with the weights after ModDown and a
-       rotation by 0 (unit-expand-stream, unit-expand-stream-2p14), and
-       top-red-stream_layer, bit-exact.
+     - The expander test's calls with the weights after ModDown whose first
+       group holds only rotations by 0, at 2^12 and 2^14 (unit-expand-stream,
+       unit-expand-stream-2p14), bit-exact.
    * - DR-31
      - The Capacity section said that every call fits streamed, with no
        condition on the build. A build of 8 lanes, 64 banks of 512 rows and
