@@ -35,8 +35,7 @@ typedef struct {
   int seed;
   int built;
 
-  /* capacity rule with the streamed placement, and outputs placed over the input */
-  int streamed;
+  /* plan lines in the log, and outputs placed over the input */
   int show_plan;
   int streamed_calls;
   long long out_shift;
@@ -218,7 +217,6 @@ int snk_model_set(int h, const char *name, long long value) {
       {"bank_rows", NULL, &c->bank_rows},
       {"max_log_n", NULL, &c->max_log_n},
       {"max_limbs", NULL, &c->max_limbs},
-      {"streamed", NULL, &c->streamed},
       {"show_plan", NULL, &c->show_plan},
       {"out_shift", &c->out_shift, NULL},
       {"out_stride", &c->out_stride_set, NULL},
@@ -623,7 +621,7 @@ static void show_call(int index, const snk_call_t *call, const snk_plan_t *plan,
  */
 static int job_capacity(snk_case_t *c, long long ws_size, long long *need, int *entry,
                         int *failed_call) {
-  snk_build_t build = {c->lanes, c->banks, c->bank_rows, c->streamed};
+  snk_build_t build = {c->lanes, c->banks, c->bank_rows};
   snk_plan_t plan;
   snk_call_t call;
   int status = SNK_OK;

@@ -1038,7 +1038,6 @@ int snk_capacity_call(const snk_build_t *build, const snk_ctx_t *ctx, const snk_
 
   /* Resident, then spilled with and without the outputs */
   int keyring_fits = ring <= 12;
-  if (!keyring_fits && !build->streamed) return SNK_ERR_CAPACITY;
   int spill_outputs = 0;
   int fits = 0;
   if (keyring_fits) {
@@ -1052,7 +1051,6 @@ int snk_capacity_call(const snk_build_t *build, const snk_ctx_t *ctx, const snk_
       plan->placement = SNK_PLACE_RESIDENT;
       return SNK_OK;
     }
-    if (!call->keyed && !build->streamed) return SNK_ERR_CAPACITY;
   }
   if (keyring_fits && call->keyed) {
     plan->spilled = spilled_placement(call, bank, n, digits, tables, ring, weights, inner,
@@ -1069,7 +1067,6 @@ int snk_capacity_call(const snk_build_t *build, const snk_ctx_t *ctx, const snk_
     plan->placement = spill_outputs ? SNK_PLACE_SPILLED_OUTPUTS : SNK_PLACE_SPILLED;
     plan->limbs = n + 2ll * inner * ctx->special + (spill_outputs ? 2ll * call->outputs * n : 0);
   } else {
-    if (!build->streamed) return SNK_ERR_CAPACITY;
     call_shape_t shape = {n, digits, after, inner, tables};
     if (!streamed_plan(call, &shape, ctx, bank, plan)) return SNK_ERR_CAPACITY;
     plan->placement = SNK_PLACE_STREAMED;

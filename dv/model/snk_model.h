@@ -199,8 +199,6 @@ typedef struct {
   int lanes;
   int banks;
   int bank_rows;
-  /* 0: the order of the tries of release 1.0; 1: the one with the streamed placement */
-  int streamed;
 } snk_build_t;
 
 /* One hoisted rotation sum of a job, as the CAPACITY rule sees it */

@@ -73,8 +73,6 @@ void snk_model_free(int h);
  *                 special, dnum and level follow it.
  *   Build of the engine, for the DESC and CAPACITY predictions: lanes banks bank_rows
  *   max_log_n max_limbs (defaults 64 64 512 16 32, the full build)
- *   streamed      1 predicts CAPACITY by the order of the tries with the streamed placement,
- *                 0 (default) by that of release 1.0, which the engine follows today
  *   show_plan     1 prints the placement, groups and workspace of every call when the case
  *                 is built or predicted
  *   out_shift     ROTSUM: bytes from ct_in to ct_out, a multiple of 64, so the outputs meet
@@ -117,10 +115,7 @@ void snk_model_image_beat(int h, long long offset, uint32_t *beat);
  */
 int snk_model_expect_status(int h);
 
-/*
- * Calls of the built case that take the streamed placement by the case's rule, over every call
- * of the job (always 0 by the rule of release 1.0).
- */
+/* Calls of the built case that take the streamed placement, over every call of the job */
 int snk_model_streamed_calls(int h);
 
 /* Entries of the case's key directory. */

@@ -492,9 +492,10 @@ static void check_convs(void) {
          "depthwise");
   }
   {
-    /* Eight groups before ModDown with three digits need a key ring of 14 entries */
+    /* Eight groups before ModDown with three digits need a key ring of 14 entries, so the
+       kernel call streams */
     long long values_[] = {1, 12, 5, 3, 3, 8, 8, 16, 16, 2, 3, 1, 0};
-    CASE("conv 8x8x16 gap 2 k3 s1 in three digits", 31, 1, SNK_ERR_CAPACITY, "op", "log_n", "top",
+    CASE("conv 8x8x16 gap 2 k3 s1 in three digits", 31, 1e-4, 0, "op", "log_n", "top",
          "special", "dnum", "height", "width", "channels_in", "channels_out", "gap", "kernel",
          "stride", "depthwise");
   }
@@ -550,8 +551,8 @@ static int predict_case(const char *const *names, const long long *values, int c
 static void check_capacity(void) {
   snk_ctx_t ctx;
   snk_plan_t plan;
-  snk_build_t full = {64, 64, 512, 0};
-  snk_build_t reduced = {8, 8, 4096, 0};
+  snk_build_t full = {64, 64, 512};
+  snk_build_t reduced = {8, 8, 4096};
   snk_call_t wide = {31, 3, 2, 0, 1, 1, 0, 0};
   snk_call_t small = {4, 4, 2, 0, 0, 1, 0, 0};
   int status;
@@ -562,9 +563,9 @@ static void check_capacity(void) {
             plan.workspace == 0,
         "capacity: 32 limbs on the full build run resident in 329 of 512 slots");
   status = snk_capacity_call(&reduced, &ctx, &wide, 1ll << 40, &plan);
-  check(status == SNK_ERR_CAPACITY && plan.slots == 64 && plan.resident == 329 &&
-            plan.spilled == 257 && plan.spilled_outputs == 129,
-        "capacity: 32 limbs on the reduced build take 329, 257 and 129 slots and fail");
+  check(status == SNK_OK && plan.slots == 64 && plan.resident == 329 && plan.spilled == 257 &&
+            plan.spilled_outputs == 129 && plan.placement == SNK_PLACE_STREAMED,
+        "capacity: 32 limbs on the reduced build take 329, 257 and 129 slots and stream");
   snk_ctx_free(&ctx);
 
   snk_ctx_init(&ctx, 12, 4, 3, 2);
@@ -575,13 +576,14 @@ static void check_capacity(void) {
   check(status == SNK_ERR_CAPACITY, "capacity: one beat less of workspace fails");
   small.keyed = 0;
   status = snk_capacity_call(&reduced, &ctx, &small, 1ll << 40, &plan);
-  check(status == SNK_ERR_CAPACITY, "capacity: a call with no key does not spill");
+  check(status == SNK_OK && plan.spilled == 0 && plan.placement == SNK_PLACE_STREAMED,
+        "capacity: a call with no key does not spill and streams");
   snk_ctx_free(&ctx);
 
   /* The same through the test cases, with the build's parameters */
   {
     long long values_[] = {2, 12, 31, 12, 3, 3, 2, 1, 8, 8, 4096, 12, 32};
-    CASE("capacity: 32 limbs on the reduced build", 40, 1, SNK_ERR_CAPACITY, "op", "log_n", "top",
+    CASE("capacity: 32 limbs on the reduced build", 40, 1e-4, 0, "op", "log_n", "top",
          "special", "dnum", "rotations", "outputs", "rescale", "lanes", "banks", "bank_rows",
          "max_log_n", "max_limbs");
   }
@@ -601,13 +603,13 @@ static void check_capacity(void) {
   }
   {
     long long values_[] = {2, 12, 31, 12, 3, 3, 2, 1, 8, 8, 4096, 12, 32};
-    PREDICT("prediction: 32 limbs on the reduced build", SNK_ERR_CAPACITY, "op", "log_n", "top",
+    PREDICT("prediction: 32 limbs on the reduced build", SNK_OK, "op", "log_n", "top",
             "special", "dnum", "rotations", "outputs", "rescale", "lanes", "banks", "bank_rows",
             "max_log_n", "max_limbs");
   }
   {
     long long values_[] = {1, 12, 5, 3, 3, 8, 8, 16, 16, 2, 3, 1, 0};
-    PREDICT("prediction: eight groups in three digits", SNK_ERR_CAPACITY, "op", "log_n", "top",
+    PREDICT("prediction: eight groups in three digits", SNK_OK, "op", "log_n", "top",
             "special", "dnum", "height", "width", "channels_in", "channels_out", "gap", "kernel",
             "stride", "depthwise");
   }
@@ -669,12 +671,11 @@ static int streamed_is(const snk_plan_t *p, int first, int base, int slots, int 
          p->limbs == limbs;
 }
 
-/* Code of a case at a given ws_size with the streamed rule, from its parameters alone */
+/* Code of a case at a given ws_size, from its parameters alone */
 static int predict_streamed(const char *const *names, const long long *values, int count,
                             long long ws) {
   int h = snk_model_new(1);
   for (int i = 0; i < count; i++) snk_model_set(h, names[i], values[i]);
-  snk_model_set(h, "streamed", 1);
   snk_model_set(h, "ws_size", ws);
   int code = snk_model_predict(h);
   snk_model_free(h);
@@ -723,10 +724,8 @@ static int largest_first(const snk_build_t *build, int log_n) {
 }
 
 static void check_streamed(void) {
-  snk_build_t full = {64, 64, 512, 1};
-  snk_build_t reduced = {8, 8, 4096, 1};
-  snk_build_t full_old = {64, 64, 512, 0};
-  snk_build_t reduced_old = {8, 8, 4096, 0};
+  snk_build_t full = {64, 64, 512};
+  snk_build_t reduced = {8, 8, 4096};
   snk_ctx_t ctx;
   snk_plan_t p;
   int code;
@@ -740,9 +739,6 @@ static void check_streamed(void) {
         "streamed: few limbs at 2^16 take 39, 34 and 18 slots, 23 with the extras, 9 limbs");
   p = plan_call(&full, &ctx, 2, 1, 1, 0, 0, 1, 0, 0, 2654208 - 64, &code);
   check(code == SNK_ERR_CAPACITY, "streamed: few limbs at 2^16 with a beat less workspace");
-  p = plan_call(&full_old, &ctx, 2, 1, 1, 0, 0, 1, 0, 0, big, &code);
-  check(code == SNK_ERR_CAPACITY && p.placement == SNK_PLACE_NONE,
-        "streamed: few limbs at 2^16 end with CAPACITY by the rule of release 1.0");
 
   /* The same call on 32 limbs, and the two forms of the budget */
   ctx = plan_ctx(16, 31, 12, 3);
@@ -780,8 +776,6 @@ static void check_streamed(void) {
   check(code == SNK_OK && p.resident == 210 && p.spilled == 0 &&
             streamed_is(&p, 12, 12, 12, 1, 1, 1, 0, 0, 0, 62),
         "streamed: final rescale takes 12 slots and 62 limbs");
-  p = plan_call(&full_old, &ctx, 30, 1, 1, 0, 0, 0, 0, 0, big, &code);
-  check(code == SNK_ERR_CAPACITY, "streamed: placement by rotation 0 fails by release 1.0");
   {
     long long values_[] = {1, 16, 31, 12, 3, 32, 32, 32, 32, 1, 3, 1, 0};
     PREDICT_NEED("streamed: the 32x32x32 layer at 2^16 needs 1,343,621,376 bytes",
@@ -834,8 +828,6 @@ static void check_streamed(void) {
   check(code == SNK_OK && p.resident == 329 && p.spilled == 257 && p.spilled_outputs == 129 &&
             streamed_is(&p, 41, 49, -1, 2, 1, 2, -1, -1, 0, 208) && p.workspace == 3833856,
         "streamed: reduced ROTSUM on 32 limbs takes 41 and 49 slots, H = 1, 208 limbs");
-  p = plan_call(&reduced_old, &ctx, 31, 3, 2, 0, 1, 1, 0, 0, big, &code);
-  check(code == SNK_ERR_CAPACITY, "streamed: the same by release 1.0 ends with CAPACITY");
   ctx = plan_ctx(12, 31, 20, 4);
   p = plan_call(&reduced, &ctx, 31, 8, 9, 0, 0, 1, 0, 0, big, &code);
   check(code == SNK_OK && streamed_is(&p, 49, 57, -1, 4, 2, 4, -1, -1, 0, 944) &&
@@ -850,25 +842,23 @@ static void check_streamed(void) {
 
   /* A key ring over 12 entries now streams: R = O = 9 on two digits */
   ctx = plan_ctx(12, 4, 3, 2);
-  p = plan_call(&full_old, &ctx, 4, 9, 9, 0, 0, 1, 0, 0, big, &code);
-  check(code == SNK_ERR_CAPACITY, "streamed: F = 13 ends with CAPACITY by release 1.0");
   p = plan_call(&full, &ctx, 4, 9, 9, 0, 0, 1, 0, 0, big, &code);
   check(code == SNK_OK && p.placement == SNK_PLACE_STREAMED && p.resident == 0 && p.spilled == 0 &&
             p.j_max == 8 && p.groups == 2 && p.group_size == 5,
         "streamed: F = 13 skips resident and spilled and runs in two groups");
 
-  /* Streamed or not, a layer with m or G above 64 ends with CAPACITY before its first call */
+  /* A layer with m or G above 64 ends with CAPACITY before its first call */
   {
-    long long values_[] = {1, 12, 3, 2, 2, 2, 2, 1, 128, 1, 1, 1, 0, 1};
-    PREDICT("streamed: m = 128 still ends with CAPACITY", SNK_ERR_CAPACITY, "op", "log_n", "top",
+    long long values_[] = {1, 12, 3, 2, 2, 2, 2, 1, 128, 1, 1, 1, 0};
+    PREDICT("streamed: m = 128 ends with CAPACITY", SNK_ERR_CAPACITY, "op", "log_n", "top",
             "special", "dnum", "height", "width", "channels_in", "channels_out", "gap", "kernel",
-            "stride", "depthwise", "streamed");
+            "stride", "depthwise");
   }
   {
-    long long values_[] = {1, 12, 3, 2, 2, 8, 8, 32, 128, 1, 1, 2, 0, 1};
-    PREDICT("streamed: G = 128 still ends with CAPACITY", SNK_ERR_CAPACITY, "op", "log_n", "top",
+    long long values_[] = {1, 12, 3, 2, 2, 8, 8, 32, 128, 1, 1, 2, 0};
+    PREDICT("streamed: G = 128 ends with CAPACITY", SNK_ERR_CAPACITY, "op", "log_n", "top",
             "special", "dnum", "height", "width", "channels_in", "channels_out", "gap", "kernel",
-            "stride", "depthwise", "streamed");
+            "stride", "depthwise");
   }
 
   /* Largest placement at J = 1 of every call within the ranges */
@@ -1137,9 +1127,6 @@ static const limit_build_t limit_builds[2] = {
 
 static limit_cell_t limit_cells[2][5][LIMIT_SHAPES];
 
-/* 1 sweeps the order of the tries with the streamed placement */
-static int limit_streamed;
-
 static snk_conv_t limit_conv(const limit_shape_t *shape, int slots) {
   snk_conv_t cv;
   memset(&cv, 0, sizeof(cv));
@@ -1178,7 +1165,7 @@ static int limit_special(int limbs, int dnum, int plus) {
  * minutes. limit_confirm checks each limit against the model's own job prediction.
  */
 static int limit_job(const limit_build_t *target, snk_ctx_t *ctx, const limit_shape_t *shape) {
-  snk_build_t build = {target->lanes, target->banks, target->bank_rows, limit_streamed};
+  snk_build_t build = {target->lanes, target->banks, target->bank_rows};
   snk_plan_t plan;
   int l = ctx->top;
 
@@ -1243,11 +1230,11 @@ static int limit_predict(const limit_build_t *target, int log_n, const limit_sha
   int h = snk_model_new(1);
   const char *names[] = {"op",        "log_n",     "top",       "special",
                          "dnum",      "ws_size",   "lanes",     "banks",
-                         "bank_rows", "max_log_n", "max_limbs", "streamed"};
+                         "bank_rows", "max_log_n", "max_limbs"};
   long long values[] = {shape->op,      log_n,         limbs - 1,         special,
                         dnum,           LIMIT_WORKSPACE, target->lanes,   target->banks,
-                        target->bank_rows, target->max_log_n, 32,         limit_streamed};
-  for (int i = 0; i < 12; i++) snk_model_set(h, names[i], values[i]);
+                        target->bank_rows, target->max_log_n, 32};
+  for (int i = 0; i < 11; i++) snk_model_set(h, names[i], values[i]);
   if (shape->op == 2) {
     snk_model_set(h, "rotations", shape->rotations);
     snk_model_set(h, "outputs", shape->outputs);
@@ -1354,9 +1341,8 @@ static void limit_table(void) {
  * The largest n = L + 1 that completes for each build, ring degree and job shape, over
  * dnum 1 to 4 and k = alpha or alpha + 1, with the workspace at its largest
  */
-static int limits(int streamed) {
+static int limits(void) {
   int ok = 1;
-  limit_streamed = streamed;
   limit_sweep();
   for (int b = 0; b < 2; b++) {
     for (int log_n = 12; log_n <= limit_builds[b].max_log_n; log_n++) {
@@ -1427,13 +1413,11 @@ int main(int argc, char **argv) {
     return accuracy(argc >= 3 ? argv[2] : "accuracy_case.txt");
   }
   if (argc >= 2 && !strcmp(argv[1], "plan")) return plan_tool(argc - 2, argv + 2);
-  if (argc >= 2 && !strcmp(argv[1], "limits")) {
-    return limits(argc >= 3 && !strcmp(argv[2], "streamed"));
-  }
+  if (argc >= 2 && !strcmp(argv[1], "limits")) return limits();
   if (argc >= 2 && strcmp(argv[1], "check")) {
     fprintf(stderr,
-            "usage: %s [check | accuracy FILE | primes [COUNT] | ntt | intt | bconv | limits "
-            "[streamed] | plan NAME=VALUE...]\n",
+            "usage: %s [check | accuracy FILE | primes [COUNT] | ntt | intt | bconv | limits | "
+            "plan NAME=VALUE...]\n",
             argv[0]);
     return 2;
   }

@@ -1,34 +1,8 @@
-"""Largest limb counts that the capacity rule lets run, by the rule of release 1.0 and with the
-streamed placement."""
+"""Largest limb counts that the capacity rule lets run, with the streamed placement."""
 import subprocess
 
 # Output of "snk_model_check limits"; README.rst and the known-issues list quote it
 TABLE = """\
-======= ===== ========= ========= ========= ========= ========= ========
-Build   N     ROTSUM    ROTSUM    ROTSUM    CONV 3x3  CONV 3x3  CONV 3x3
-              R=1 O=1   R=8 O=1   R=8 O=8   8x8x4     32x32     accuracy
-======= ===== ========= ========= ========= ========= ========= ========
-full    2^12  32        32        32        32        32        DESC
-full    2^13  32        32        32        32        32        32
-full    2^14  32        32        22 (21)   32        17        21
-full    2^15  12 (11)   12 (11)   none      12        none      none
-full    2^16  2         2         none      none      none      none
-reduced 2^12  11 (10)   11 (10)   none      11        5         DESC
-======= ===== ========= ========= ========= ========= ========= ========
-"""
-
-
-def test_limits_table(model_bin):
-    run = subprocess.run([str(model_bin), "limits"], capture_output=True, text=True)
-    print(run.stdout)
-    assert run.returncode == 0, run.stdout + run.stderr
-    assert "sweep agrees with the model's prediction" in run.stdout
-    assert "first gap" not in run.stdout, "some n below a limit fails with every dnum and k"
-    assert TABLE in run.stdout
-
-
-# The same sweep with the streamed placement in the order of the tries
-TABLE_STREAMED = """\
 ======= ===== ========= ========= ========= ========= ========= ========
 Build   N     ROTSUM    ROTSUM    ROTSUM    CONV 3x3  CONV 3x3  CONV 3x3
               R=1 O=1   R=8 O=1   R=8 O=8   8x8x4     32x32     accuracy
@@ -43,19 +17,19 @@ reduced 2^12  32        32        32        32        32        DESC
 """
 
 
-def test_limits_table_streamed(model_bin):
-    run = subprocess.run([str(model_bin), "limits", "streamed"], capture_output=True, text=True)
+def test_limits_table(model_bin):
+    run = subprocess.run([str(model_bin), "limits"], capture_output=True, text=True)
     print(run.stdout)
     assert run.returncode == 0, run.stdout + run.stderr
     assert "sweep agrees with the model's prediction" in run.stdout
     assert "first gap" not in run.stdout, "some n below a limit fails with every dnum and k"
-    assert TABLE_STREAMED in run.stdout
+    assert TABLE in run.stdout
 
 
 def test_plan_tool(model_bin):
     """The few-limbs case of the streamed placement at 2^16, as the plan tool prints it."""
     run = subprocess.run([str(model_bin), "plan", "op=2", "log_n=16", "top=2", "special=3",
-                          "dnum=1", "rotations=1", "outputs=1", "rot0=1", "streamed=1"],
+                          "dnum=1", "rotations=1", "outputs=1", "rot0=1"],
                          capture_output=True, text=True, check=True)
     assert "streamed 23 (J=1 18, base 18) J_max 1 H 1 J 1 T_d 3" in run.stdout
     assert "streamed, 9 limbs, 2654208 bytes, code 0" in run.stdout

@@ -820,8 +820,7 @@ void exp_setup(int case_id, int seed, svBitVecVal *desc) {
     snk_model_set(model, "outputs", c->outputs);
   }
   snk_model_set(model, "rescale", c->rescale);
-  // The model predicts CAPACITY by the rule with the streamed placement, for this build
-  snk_model_set(model, "streamed", 1);
+  // The model predicts CAPACITY for this build
   snk_model_set(model, "lanes", LANES);
   snk_model_set(model, "banks", BANKS);
   snk_model_set(model, "bank_rows", BANK_ROWS);
