@@ -251,9 +251,8 @@
   endtask
 
   // Reference-model jobs
-  // Every case knows the build, so the model predicts DESC and CAPACITY as this engine must.
-  // With +STREAMED the model takes the order of the tries with the streamed placement, which
-  // the engine of this release does not have, and logs the plan of every call.
+  // Every case knows the build, so the model predicts DESC and CAPACITY as this engine must,
+  // and it logs the plan of every call
   function automatic int new_case(input int unsigned seed);
     int handle = snk_model_new(int'(seed));
     if (handle < 0) begin
@@ -265,10 +264,7 @@
     case_set(handle, "bank_rows", BANK_ROWS);
     case_set(handle, "max_log_n", MAX_LOG_N);
     case_set(handle, "max_limbs", MAX_LIMBS);
-    if ($test$plusargs("STREAMED")) begin
-      case_set(handle, "streamed", 1);
-      case_set(handle, "show_plan", 1);
-    end
+    case_set(handle, "show_plan", 1);
     return handle;
   endfunction
 

@@ -66,7 +66,8 @@
     mem.set_stalls(0, 15, 27, 31, 0);
 
     // 4x4x4 to 4x4x4 with a 1x1 kernel at N = 2^12 on the top level, with 4 special limbs
-    // and dnum 3 where it fits, and with 2 and dnum 2 on the reduced build's scratchpad
+    // and dnum 3 where it fits without streaming, and with 2 and dnum 2 on the reduced build's
+    // scratchpad
     top = 6;
     for (int i = 0; i < 3; i++) begin
       handle = new_case(3441 + i);
@@ -74,7 +75,7 @@
       case_set(handle, "level", top);
       case_set(handle, "tag", 32'h1e10_0000 + i);
       if (!load_case(handle, CaseBase + i * CaseSpacing, jobs[i])) return;
-      if (snk_model_expect_status(handle) == constant("ERR_CAPACITY") && i == 0 && top == 6) begin
+      if (snk_model_streamed_calls(handle) > 0 && i == 0 && top == 6) begin
         snk_model_free(handle);
         top = 3;
         i--;

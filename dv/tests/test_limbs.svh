@@ -1,5 +1,5 @@
-// Rotation sums at N = 2^12 on every limb of the build, a final digit of one limb, and with the
-// streamed placement a layer on every limb
+// Rotation sums at N = 2^12 on every limb of the build, a final digit of one limb, and where the
+// scratchpad streams them a layer on every limb
 
   task automatic test_all_limbs();
     job_t jobs[$];
@@ -9,10 +9,10 @@
     int unsigned top = MAX_LIMBS - 1;
     int unsigned dnum = 3;
     int unsigned special = (MAX_LIMBS + dnum - 1) / dnum + 1;
-    bit streamed = $test$plusargs("STREAMED");
+    bit streamed;
 
     // Streamed, each call walks the limbs once for each group and streams every key block
-    watchdog.set_budget(streamed ? 80_000_000 : 12_000_000, "all_limbs");
+    watchdog.set_budget(80_000_000, "all_limbs");
     mem.set_latency(random.range(20, 120), random.range(10, 60));
     mem.set_stalls(random.range(0, 20), random.range(0, 20), random.range(0, 20), random.range(0, 20),
                    random.range(0, 20));
@@ -30,6 +30,7 @@
     case_set(handle, "tag", 32'ha11d_0001);
     if (!load_case(handle, CaseBase, job)) return;
     jobs.push_back(job);
+    streamed = snk_model_streamed_calls(handle) > 0;
 
     // Seven limbs in four digits of 2, 2, 2 and 1, O > R
     handle = new_case(seed_value * 17 + 2);
@@ -40,8 +41,9 @@
     if (!load_case(handle, CaseBase + CaseSpacing, job)) return;
     jobs.push_back(job);
 
-    // With the streamed placement a layer runs on every limb too: a 3x3 layer over a full
-    // ciphertext of two channels, whose placement of group 0 and final rescale have no keys
+    // Where the rotation sum streams, a layer runs on every limb too: a 3x3 layer over a full
+    // ciphertext of two channels, whose placement of group 0 and final rescale have no keys.
+    // The full build runs both rotation sums resident and leaves the layer to other tests.
     if (streamed) begin
       handle = new_case(seed_value * 17 + 3);
       setup_conv(handle, 12, top, special, dnum, 32, 32, 2, 2, 1, 3, 1, 0);
@@ -54,12 +56,12 @@
     foreach (jobs[i]) post_job(jobs[i]);
     set_enable(1);
     doorbell();
-    // On a build whose scratchpad cannot hold every limb the model expects CAPACITY
     finish_jobs(jobs, streamed ? 40_000_000 : 6_000_000);
     foreach (jobs[i]) snk_model_free(jobs[i].handle);
   endtask
 
-// The reduced build's largest limb counts at N = 2^12 by the capacity rule, then one limb more
+// The reduced build's largest limb counts at N = 2^12 that run spilled, then one limb more, which
+// streams
 
   task automatic test_max_limbs();
     job_t jobs[$];
@@ -69,6 +71,7 @@
     bit reduced = (BANKS * BANK_ROWS) / ((1 << 12) / LANES) == 64;
     int unsigned rescale_job = 0;
     int unsigned codes[$];
+    int unsigned streams[$];
 
     // The rescale job doubles the simulated cycles, so only +MAX_LIMBS_RESCALE=1 adds it
     void'($value$plusargs("MAX_LIMBS_RESCALE=%d", rescale_job));
@@ -88,6 +91,7 @@
     if (!load_case(handle, CaseBase, job)) return;
     jobs.push_back(job);
     codes.push_back(constant("ERR_NONE"));
+    streams.push_back(0);
 
     // 10 limbs, dnum 2, k = 5, one keyed rotation and a rescale
     if (rescale_job != 0) begin
@@ -99,22 +103,27 @@
       if (!load_case(handle, CaseBase + CaseSpacing, job)) return;
       jobs.push_back(job);
       codes.push_back(constant("ERR_NONE"));
+      streams.push_back(0);
     end
 
-    // 12 limbs no longer fit the reduced build with any dnum, so this one goes last
+    // 12 limbs fit the reduced build neither resident nor spilled with any dnum, so they stream
     handle = new_case(seed_value * 19 + 3);
     setup_rotsum(handle, 11, 6, 2, 1, 1);
     case_set(handle, "rot0", random.range(1, slots - 1));
     case_set(handle, "tag", 32'h3a11_0003);
     if (!load_case(handle, CaseBase + 2 * CaseSpacing, job)) return;
     jobs.push_back(job);
-    codes.push_back(reduced ? constant("ERR_CAPACITY") : constant("ERR_NONE"));
+    codes.push_back(constant("ERR_NONE"));
+    streams.push_back(reduced);
 
-    // The model and the limits table must agree before the engine is judged
+    // The model and the capacity rule must agree before the engine is judged
     foreach (jobs[i])
-      if (snk_model_expect_status(jobs[i].handle) != codes[i])
-        fail("tb", $sformatf("job %0d: model expects status %0d, the limits table gives %0d", i,
-                             snk_model_expect_status(jobs[i].handle), codes[i]));
+      if (snk_model_expect_status(jobs[i].handle) != codes[i] ||
+          (snk_model_streamed_calls(jobs[i].handle) > 0) != streams[i])
+        fail("tb", $sformatf("job %0d: model expects status %0d with %0d calls streamed, the rule gives %0d and %0s",
+                             i, snk_model_expect_status(jobs[i].handle),
+                             snk_model_streamed_calls(jobs[i].handle), codes[i],
+                             streams[i] ? "streamed" : "not streamed"));
 
     foreach (jobs[i]) poison_outputs(jobs[i]);
     foreach (jobs[i]) post_job(jobs[i]);

@@ -24,7 +24,7 @@
     note("test_limits", $sformatf("%s: status %0d after %0d cycles", what, record.status, record.cycles));
   endtask
 
-  // R and O at their largest, and F = 2D + O above 12
+  // R and O at their largest, and F = 2D + O above 12, which only streams
   task automatic test_rotsum_limits();
     job_t jobs[$];
     job_t job;
@@ -35,7 +35,7 @@
     int unsigned max_rotations = constant("ROTSUM_MAX_ROTATIONS");
     int unsigned max_outputs = constant("ROTSUM_MAX_OUTPUTS");
 
-    watchdog.set_budget(4_000_000, "rotsum_limits");
+    watchdog.set_budget(8_000_000, "rotsum_limits");
     mem.set_latency(random.range(20, 60), random.range(10, 30));
     mem.set_stalls(random.range(0, 10), random.range(0, 10), random.range(0, 10), random.range(0, 10),
                    random.range(0, 10));
@@ -61,21 +61,25 @@
     if (!load_case(handle, CaseBase + CaseSpacing, job)) return;
     jobs.push_back(job);
 
-    foreach (jobs[i]) begin
-      poison_outputs(jobs[i]);
-      post_job(jobs[i]);
-    end
-    doorbell();
-    finish_jobs(jobs, 2_000_000);
-
-    // R = O = 9 with two digits: F = 2*2 + 9 = 13 needs more key ring than one ring set has.
-    // On the full build the call would fit resident, so only that rule can refuse it there.
+    // R = O = 9 with two digits: F = 2*2 + 9 = 13 is more key ring than one ring set has, so
+    // the call skips the resident and spilled placements, which would fit on the full build,
+    // and streams in groups of outputs
     handle = new_case(seed_value * 41 + 3);
     setup_rotsum(handle, 3, 2, 2, 9, 9);
     case_set(handle, "rot4", random.range(1, slots - 1));
     case_set(handle, "tag", 32'hb100_0003);
     if (!load_case(handle, CaseBase + 2 * CaseSpacing, job)) return;
-    expect_model_error("F = 13", job, constant("ERR_CAPACITY"));
+    if (snk_model_streamed_calls(handle) != 1 || snk_model_expect_status(handle) != constant("ERR_NONE"))
+      fail("test_limits", $sformatf("F = 13: the model streams %0d calls and expects code %0d",
+                                    snk_model_streamed_calls(handle), snk_model_expect_status(handle)));
+    jobs.push_back(job);
+
+    foreach (jobs[i]) begin
+      poison_outputs(jobs[i]);
+      post_job(jobs[i]);
+    end
+    doorbell();
+    finish_jobs(jobs, 4_000_000);
 
     // O and R outside 1 to 64 fail the command unit's check
     desc = new();
@@ -90,7 +94,6 @@
     desc.set("DESC_ROTSUM_OUTPUTS", max_outputs + 1, 2);
     expect_layer_error("O above 64", desc, 32'hb100_0013, constant("ERR_DESC"));
     foreach (jobs[i]) snk_model_free(jobs[i].handle);
-    snk_model_free(job.handle);
   endtask
 
   // Layers that stop before their first call: LEVEL, and G or m above 64

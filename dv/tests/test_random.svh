@@ -36,13 +36,13 @@
   localparam int unsigned MaxLayerRotations = 40;
 
   // Limb slots of the scratchpad at N = 2^12. On a small scratchpad (64 slots in the reduced
-  // build) a call at level 5 or more does not fit, so the draw keeps most jobs at level 4 or
-  // less there. With +STREAMED such a call streams, and half the chains may take every limb.
+  // build) a keyed call at level 5 or more fits neither resident nor spilled and streams, so
+  // half the chains there may take every limb and start high enough to stream.
   localparam int unsigned RandomSpadSlots = BANKS * BANK_ROWS / ((1 << RandomLogN) / LANES);
+  localparam bit RandomStreams = RandomSpadSlots < 128;
 
   function automatic int unsigned level_cap();
-    if (RandomSpadSlots >= 128 || random.chance($test$plusargs("STREAMED") ? 50 : 10))
-      return MAX_LIMBS - 1;
+    if (!RandomStreams || random.chance(50)) return MAX_LIMBS - 1;
     return 4;
   endfunction
 
@@ -180,8 +180,8 @@
                                     input int unsigned cap);
     int slack = random.chance(10) ? -1 : int'(random.range(0, 1));
     int level;
-    // With +STREAMED half the chains start higher, where the calls stream on a small scratchpad
-    if ($test$plusargs("STREAMED") && cap > needed && random.chance(50))
+    // Half the chains start higher, where the calls stream on a small scratchpad
+    if (RandomStreams && cap > needed && random.chance(50))
       slack = random.range(0, cap - needed);
     level = int'(needed) + slack;
     if (level < 0) level = 0;
@@ -388,7 +388,7 @@
     int handle;
     int unsigned streamed_jobs = 0;
 
-    watchdog.set_budget($test$plusargs("STREAMED") ? 40_000_000 : 12_000_000, "random");
+    watchdog.set_budget(RandomStreams ? 40_000_000 : 12_000_000, "random");
 
     // Faulted jobs run again once their fault is gone, so those seeds draw smaller jobs
     if ($test$plusargs("FAULTS")) rotation_limb_budget = FaultRotationLimbBudget;
@@ -408,8 +408,9 @@
       streamed_jobs += snk_model_streamed_calls(handle) > 0;
     end
 
-    // A streamed seed that draws no streamed call does not reach its case
-    if ($test$plusargs("STREAMED") && streamed_jobs == 0)
+    // A row aimed at the streamed placement fails when its seed draws no streamed call
+    note("test_random", $sformatf("%0d jobs with a streamed call", streamed_jobs));
+    if ($test$plusargs("EXPECT_STREAMED") && streamed_jobs == 0)
       fail("test_random", "no drawn job takes the streamed placement");
     if ($test$plusargs("FAULTS")) begin
       run_faults(draws, jobs);
@@ -424,6 +425,6 @@
     foreach (jobs[i]) post_job(jobs[i]);
     set_enable(1);
     doorbell();
-    finish_jobs(jobs, $test$plusargs("STREAMED") ? 30_000_000 : 5_000_000);
+    finish_jobs(jobs, RandomStreams ? 30_000_000 : 5_000_000);
     foreach (jobs[i]) snk_model_free(jobs[i].handle);
   endtask

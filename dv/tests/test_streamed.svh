@@ -1,17 +1,19 @@
 // Streamed placement: jobs that fit only streamed, each checked against the model's plan
 
-  function automatic bit streamed_rule();
-    return $test$plusargs("STREAMED");
-  endfunction
-
-  // A case aimed at the streamed placement must take it, or the test does not reach its case.
-  // By the rule of release 1.0 the model expects CAPACITY for it instead.
+  // A case aimed at the streamed placement must take it, or the test does not reach its case
   function automatic void expect_streamed(input int handle, input string what);
     int calls = snk_model_streamed_calls(handle);
     note("tb", $sformatf("%s: %0d calls streamed, the model expects status %0d", what, calls,
                          snk_model_expect_status(handle)));
-    if (streamed_rule() && calls < 1)
+    if (calls < 1)
       fail("tb", $sformatf("%s: the model places no call streamed, so the case is not reached", what));
+  endfunction
+
+  // The job that meets the abort or the error must be one that the model lets run
+  function automatic void expect_first_runs(input job_t job, input string test);
+    if (snk_model_expect_status(job.handle) != constant("ERR_NONE"))
+      fail(test, $sformatf("the model expects status %0d for the first job, so the case is not reached",
+                           snk_model_expect_status(job.handle)));
   endfunction
 
   // Bytes of a ciphertext as its header in memory gives them
@@ -97,7 +99,7 @@
     case_set(handle, "tag", 32'h5216_0001);
     if (!load_case(handle, CaseBase, job)) return;
     expect_streamed(handle, "few limbs at 2^16");
-    if (streamed_rule() && workspace_size(job) != 9 * 294_912)
+    if (workspace_size(job) != 9 * 294_912)
       fail("tb", $sformatf("the model gives %0d bytes of workspace, the worked case 2,654,208",
                            workspace_size(job)));
     jobs.push_back(job);
@@ -240,11 +242,7 @@
       jobs.push_back(job);
     end
 
-    // By the rule of release 1.0 the first job ends with CAPACITY before any traffic
-    if (snk_model_expect_status(jobs[0].handle) != constant("ERR_NONE")) begin
-      run_streamed(jobs, 2_000_000);
-      return;
-    end
+    expect_first_runs(jobs[0], "test_stream_abort");
 
     ring_setup(8);
     host.write_reg("IRQ_ENABLE", host.field_value("IRQ.DONE", 1) | host.field_value("IRQ.ERROR", 1));
@@ -297,10 +295,7 @@
       expect_streamed(job.handle, $sformatf("job %0d", i));
       jobs.push_back(job);
     end
-    if (snk_model_expect_status(jobs[0].handle) != constant("ERR_NONE")) begin
-      run_streamed(jobs, 2_000_000);
-      return;
-    end
+    expect_first_runs(jobs[0], "test_stream_rd_error");
 
     mem.add_error_range(snk_model_addr(jobs[0].handle, "ws"), workspace_size(jobs[0]), random.chance(50),
                         1, 0);
@@ -339,9 +334,8 @@
     longint unsigned need = 140 * (1 << 12) * 9 / 2;
     longint unsigned sizes[2] = '{need, need - 64};
     int unsigned codes[2];
-    bit streams = streamed_rule();
 
-    codes[0] = streams ? constant("ERR_NONE") : constant("ERR_CAPACITY");
+    codes[0] = constant("ERR_NONE");
     codes[1] = constant("ERR_CAPACITY");
     watchdog.set_budget(30_000_000, "stream_ws_size");
     stream_memory();
