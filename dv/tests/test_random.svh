@@ -37,12 +37,16 @@
 
   // Limb slots of the scratchpad at N = 2^12. On a small scratchpad (64 slots in the reduced
   // build) a keyed call at level 5 or more fits neither resident nor spilled and streams, so
-  // half the chains there may take every limb and start high enough to stream.
+  // half the chains there may take every limb and start high enough to stream. Fault seeds
+  // run their faulted job twice and keep most jobs at level 4 or less there.
   localparam int unsigned RandomSpadSlots = BANKS * BANK_ROWS / ((1 << RandomLogN) / LANES);
-  localparam bit RandomStreams = RandomSpadSlots < 128;
+
+  function automatic bit streamed_draws();
+    return RandomSpadSlots < 128 && !$test$plusargs("FAULTS");
+  endfunction
 
   function automatic int unsigned level_cap();
-    if (!RandomStreams || random.chance(50)) return MAX_LIMBS - 1;
+    if (RandomSpadSlots >= 128 || random.chance(streamed_draws() ? 50 : 10)) return MAX_LIMBS - 1;
     return 4;
   endfunction
 
@@ -181,7 +185,7 @@
     int slack = random.chance(10) ? -1 : int'(random.range(0, 1));
     int level;
     // Half the chains start higher, where the calls stream on a small scratchpad
-    if (RandomStreams && cap > needed && random.chance(50))
+    if (streamed_draws() && cap > needed && random.chance(50))
       slack = random.range(0, cap - needed);
     level = int'(needed) + slack;
     if (level < 0) level = 0;
@@ -388,7 +392,7 @@
     int handle;
     int unsigned streamed_jobs = 0;
 
-    watchdog.set_budget(RandomStreams ? 40_000_000 : 12_000_000, "random");
+    watchdog.set_budget(RandomSpadSlots < 128 ? 40_000_000 : 12_000_000, "random");
 
     // Faulted jobs run again once their fault is gone, so those seeds draw smaller jobs
     if ($test$plusargs("FAULTS")) rotation_limb_budget = FaultRotationLimbBudget;
@@ -425,6 +429,6 @@
     foreach (jobs[i]) post_job(jobs[i]);
     set_enable(1);
     doorbell();
-    finish_jobs(jobs, RandomStreams ? 30_000_000 : 5_000_000);
+    finish_jobs(jobs, streamed_draws() ? 30_000_000 : 5_000_000);
     foreach (jobs[i]) snk_model_free(jobs[i].handle);
   endtask
