@@ -38,8 +38,7 @@ test-release:
 	$(PYTHON) dv/run_tests.py --list dv/tests_release.txt --known dv/known_failures.txt --build $(BUILD)/tests \
 	  --simulators "sim verilator"
 
-# Rows of the streamed placement, which the engine of this release does not have: they fail
-# today, with CAPACITY where a streamed call should run, and stay out of CI
+# Rows of the streamed placement that stay out of CI for their time
 STREAMED_TIMEOUT ?= 3600
 
 test-streamed:
