@@ -1,5 +1,5 @@
-// Rotation sums at N = 2^12 on every limb of the build, a final digit of one limb, and where the
-// scratchpad streams them a layer on every limb
+// Rotation sums at N = 2^12 on every limb of the build, a final digit of one limb, and with
+// +ALL_LIMBS_LAYER a layer on every limb where the scratchpad streams the rotation sums
 
   task automatic test_all_limbs();
     job_t jobs[$];
@@ -41,10 +41,11 @@
     if (!load_case(handle, CaseBase + CaseSpacing, job)) return;
     jobs.push_back(job);
 
-    // Where the rotation sum streams, a layer runs on every limb too: a 3x3 layer over a full
-    // ciphertext of two channels, whose placement of group 0 and final rescale have no keys.
-    // The full build runs both rotation sums resident and leaves the layer to other tests.
-    if (streamed) begin
+    // A 3x3 layer over a full ciphertext of two channels, whose placement of group 0 and final
+    // rescale have no keys. Streamed, its six calls take several times the rotation sums' run
+    // time, so only the plusarg adds it. The full build runs both rotation sums resident and
+    // leaves the layer to other tests.
+    if (streamed && $test$plusargs("ALL_LIMBS_LAYER")) begin
       handle = new_case(seed_value * 17 + 3);
       setup_conv(handle, 12, top, special, dnum, 32, 32, 2, 2, 1, 3, 1, 0);
       case_set(handle, "tag", 32'ha11d_0003);

@@ -36,18 +36,22 @@
   localparam int unsigned MaxLayerRotations = 40;
 
   // Limb slots of the scratchpad at N = 2^12. On a small scratchpad (64 slots in the reduced
-  // build) a keyed call at level 5 or more fits neither resident nor spilled and streams, so
-  // half the chains there may take every limb and start high enough to stream. Fault seeds
-  // run their faulted job twice and keep most jobs at level 4 or less there.
+  // build) a call at level 5 or more may not fit resident, and a keyed call on 12 limbs fits
+  // neither resident nor spilled and streams. Half the chains there may start as high as
+  // level 12, where many calls stream. A streamed call walks every limb once per group, so
+  // higher levels would put a seed at thousands of CPU-seconds. Fault seeds run their faulted
+  // job twice and keep most jobs at level 4 or less there.
   localparam int unsigned RandomSpadSlots = BANKS * BANK_ROWS / ((1 << RandomLogN) / LANES);
+  localparam int unsigned StreamedLevelCap = 12;
 
   function automatic bit streamed_draws();
     return RandomSpadSlots < 128 && !$test$plusargs("FAULTS");
   endfunction
 
   function automatic int unsigned level_cap();
-    if (RandomSpadSlots >= 128 || random.chance(streamed_draws() ? 50 : 10)) return MAX_LIMBS - 1;
-    return 4;
+    if (RandomSpadSlots >= 128) return MAX_LIMBS - 1;
+    if (streamed_draws()) return random.chance(50) ? StreamedLevelCap : 4;
+    return random.chance(10) ? MAX_LIMBS - 1 : 4;
   endfunction
 
   function automatic int unsigned log2_of(input int unsigned value);
