@@ -1,5 +1,6 @@
-// Rotation sums at N = 2^12 on every limb of the build, a final digit of one limb, and with
-// +ALL_LIMBS_LAYER a layer on every limb where the scratchpad streams the rotation sums
+// Rotation sums at N = 2^12 on every limb of the build and a final digit of one limb. Where the
+// scratchpad streams them, a 1x1 depthwise layer on every limb follows, and with +ALL_LIMBS_LAYER
+// a 3x3 layer as well
 
   task automatic test_all_limbs();
     job_t jobs[$];
@@ -51,6 +52,19 @@
       case_set(handle, "tag", 32'ha11d_0003);
       if (!load_case(handle, CaseBase + 2 * CaseSpacing, job)) return;
       jobs.push_back(job);
+    end
+
+    // A 1x1 depthwise layer from 32x16x2 at the top level, whose four calls all stream. Only the
+    // replication (R = 2, by 0 and by slots/2, with the final rescale) is keyed.
+    if (streamed) begin
+      handle = new_case(seed_value * 17 + 4);
+      setup_conv(handle, 12, top, special, dnum, 32, 16, 2, 2, 1, 1, 1, 1);
+      case_set(handle, "tag", 32'ha11d_0004);
+      if (!load_case(handle, CaseBase + 3 * CaseSpacing, job)) return;
+      jobs.push_back(job);
+      if (snk_model_expect_status(handle) != constant("ERR_NONE") || snk_model_streamed_calls(handle) != 4)
+        fail("tb", $sformatf("1x1 layer: model expects status %0d with %0d calls streamed, not 0 with 4",
+                             snk_model_expect_status(handle), snk_model_streamed_calls(handle)));
     end
 
     foreach (jobs[i]) poison_outputs(jobs[i]);
