@@ -37,8 +37,10 @@ OPERATORS = [
 # Each unit's own test, which must catch its mutants
 UNIT_TESTS = [
     ("snk_seq_expand", "unit-expand"),
-    ("snk_seq_plan", "unit-expand"),
+    ("snk_seq_overlap", "unit-expand-stream"),
+    ("snk_seq_plan", "unit-plan"),
     ("snk_seq_layer", "unit-expand"),
+    ("snk_ks_stream", "unit-expand-stream"),
     ("snk_ks", "unit-expand"),
     ("snk_rescale", "unit-expand"),
     ("snk_seq", "unit-seq"),
@@ -129,12 +131,31 @@ def read_rows(path):
     return [line.split("\t") for line in lines[1:] if line.strip()]
 
 
+def changed_lines(since):
+    """Lines of the RTL added or changed since the given commit, as path:number."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", "rtl"], capture_output=True, text=True,
+                          check=True).stdout
+    lines = set()
+    path = None
+    for text in diff.splitlines():
+        if text.startswith("+++ "):
+            path = text[6:] if text.startswith("+++ b/") else None
+        hunk = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
+        if hunk and path:
+            first = int(hunk.group(1))
+            lines.update(f"{path}:{number}" for number in range(first, first + int(hunk.group(2) or 1)))
+    return lines
+
+
 def draw_units(pool, units, count, seed):
-    """count rows for each named unit, half of them in control logic where it has enough."""
+    """count rows for each named unit, half of them in control logic where it has enough.
+    A unit is a module prefix, and a longer prefix named beside it keeps its modules to itself."""
     picks = []
     for unit in units:
+        def owner(stem):
+            return max((name for name in units if stem.startswith(name)), key=len, default=None)
         lines = [(where, is_control) for where, is_control in pool
-                 if pathlib.Path(where.rsplit(":", 1)[0]).stem.startswith(unit)]
+                 if owner(pathlib.Path(where.rsplit(":", 1)[0]).stem) == unit]
         control = shuffle([where for where, is_control in lines if is_control], seed) if lines else []
         datapath = shuffle([where for where, is_control in lines if not is_control], seed) if lines else []
         control_wanted = min(len(control), max((count + 1) // 2, count - len(datapath)))
@@ -154,6 +175,10 @@ def main():
     parser.add_argument("--table", default="dv/mutants/table.tsv")
     parser.add_argument("--removed", default="dv/mutants/removed.tsv")
     parser.add_argument("--seed", default="snooker-mutants")
+    parser.add_argument("--since", default="", help="with --units, draw only lines added or changed "
+                        "since this commit")
+    parser.add_argument("--test", default="", help="catching test of every row drawn, in place of "
+                        "each unit's own")
     args = parser.parse_args()
 
     # Rows that left the table keep their line and id out of later draws, and a line
@@ -171,6 +196,10 @@ def main():
             pool.append((where, is_control))
     control_pool = {where for where, is_control in pool if is_control}
 
+    if args.since:
+        changed = changed_lines(args.since)
+        pool = [(where, is_control) for where, is_control in pool if where in changed]
+
     if args.units:
         picks = draw_units(pool, [unit for unit in args.units.split(",") if unit], args.add, args.seed)
     else:
@@ -187,7 +216,8 @@ def main():
         text = pathlib.Path(path).read_text().splitlines()[int(number) - 1]
         old, new, _ = mutate(text)
         kind = "control" if where in control_pool else "datapath"
-        lines.append(f"M{next_id:02d}\t{where}\t{kind}\t{old}\t{new}\t{test_of(path)}\t{text.strip()}")
+        test = args.test or test_of(path)
+        lines.append(f"M{next_id:02d}\t{where}\t{kind}\t{old}\t{new}\t{test}\t{text.strip()}")
         next_id += 1
     table.write_text("\n".join(lines) + "\n")
     print(f"{len(picks)} rows added to {table}")
