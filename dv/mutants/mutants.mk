@@ -4,7 +4,7 @@ PYTHON ?= python3
 BUILD ?= build
 
 # Catching tests of the units whose own tests pass; a unit's mutants join here
-MUTANT_TESTS ?= ^unit-(expand|seq|modmul|ntt-l8|lanes|bconv|spad|dma|cmd|pwr)$$
+MUTANT_TESTS ?= ^unit-(expand|expand-stream|plan|seq|modmul|ntt-l8|lanes|bconv|spad|dma|cmd|pwr)$$
 MUTANT_JOBS ?= 4
 
 .PHONY: mutants mutants-proofs
