@@ -128,6 +128,21 @@ module snk_expand_chk
   assert property (expect_valid |-> expect_request)
   else $error("Galois element answered without a request");
 
+  // The overlap scan comes out of reset idle and reports only on a call it was started for
+  logic scan_started;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scan_started <= 1'b0;
+    end else if (snk_seq_expand.plan_start) begin
+      scan_started <= 1'b1;
+    end
+  end
+
+  assert property (!scan_started |-> !snk_seq_expand.overlap_done &&
+                   !snk_seq_expand.input_meets && !snk_seq_expand.input_meets_elsewhere)
+  else $error("overlap scan reports before its first start");
+
   // Modes worth seeing
   c_mode_flush :
   cover property (flush);
