@@ -9,6 +9,13 @@ prep -top snk_ks_stream_uop
 read_slang gate/rtl/snk_pkg.sv gate/rtl/snk_seq_expand_pkg.sv gate/rtl/snk_ks_stream_uop.sv --top snk_ks_stream_uop
 prep -top snk_ks_stream_uop
 
-[strategy sat]
-use sat
-depth 1
+# One partition for the whole builder. Its address products defeat the SAT
+# strategy part by part, while the AIG engine merges the identical logic of
+# the two copies first.
+[partition snk_ks_stream_uop]
+merge *
+
+[strategy aig]
+use sby
+engine abc pdr
+xprop off
