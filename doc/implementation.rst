@@ -1259,6 +1259,59 @@ step given.
      - ready bound, step 17
      - a_ready_after_pop
 
+Checks of the streamed placement
+--------------------------------
+
+The streamed placement added the streamed key switch (``snk_ks_stream`` and
+``snk_ks_stream_uop``) and the overlap scan (``snk_seq_overlap``), and it
+changed the plan, the expander, the layer walker, the rescale, the
+dispatcher, the lanes and the base converter. We ran the static checks,
+the proofs, coverage and mutants on it as follows, on two cores of the
+shared build machine at a load of 20 to 50. The RTL is the same at every
+commit named. ``make test`` was not run as a whole.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Target
+     - Commit
+     - Result
+   * - ``make lint``
+     - 56967b8
+     - Clean on both builds. The nine new waivers in ``rtl/lint/waivers.vlt``
+       are the regions and pools of the streamed placement that the
+       expander names but does not emit yet, each with its reason.
+   * - ``make elab``
+     - 56967b8
+     - Both builds pass. The warnings are the same 54, by file and kind, as
+       on the last commit before the streamed placement (c4f653f). None is in
+       a new module.
+   * - ``make formal``
+     - 56967b8
+     - Every task passes, in 520 s of wall time. Of the proofs, lanes_progress
+       and lanes_row_queue take units that changed. The lanes harness issues
+       micro-ops without block operands, so the block read of operand b,
+       which changes only the row index, is checked by unit-lanes alone. The
+       scoreboard proof covers the scoreboard, which did not change, at 4
+       regions, and the dispatcher's 128 regions are only simulated.
+   * - ``make coverage``
+     - 8883714
+     - 5,520 of 5,549 lines (99.5%), 1,798 of 1,828 branches (98.4%) and
+       63 of 63 cover points, over every Verilator row but
+       top-red-vl-all_limbs, in 5,730 s of wall time and 2,116 CPU-seconds
+       on two cores. The new files reach 98.8% to 100% of their lines. The
+       rows unit-expand-stream-vl and unit-bconv-vl were added to CI for it
+       (53 and 1 CPU-seconds, with builds of 64 and 60), and the unreached
+       points are listed with their reasons in the test documentation.
+   * - Mutants
+     - 729edca
+     - M44 to M63, drawn from the changed lines: 17 killed, M55 proved
+       equivalent with eqy, and M47 and M59 open survivors that we expect
+       to be equivalent but could not prove, so ``make mutants`` fails on
+       them. One kill needed a new check in the expander checker (M57) and
+       one a top-level row (M61). The older rows were not run again.
+
 Continuous integration
 ----------------------
 
