@@ -1279,9 +1279,10 @@ commit named. ``make test`` was not run as a whole.
      - Result
    * - ``make lint``
      - 56967b8
-     - Clean on both builds. The nine new waivers in ``rtl/lint/waivers.vlt``
-       are the regions and pools of the streamed placement that the
-       expander names but does not emit yet, each with its reason.
+     - Clean on both builds, again on commit 2961474. The nine new waivers
+       in ``rtl/lint/waivers.vlt`` are the regions and pools of the streamed
+       placement that the expander names but does not emit yet, under one
+       comment that says so.
    * - ``make elab``
      - 56967b8
      - Both builds pass. The warnings are the same 54, by file and kind, as
