@@ -1311,7 +1311,9 @@ commit named. ``make test`` was not run as a whole.
        equivalent with eqy, and M47 and M59 open survivors that we expect
        to be equivalent but could not prove, so ``make mutants`` fails on
        them. One kill needed a new check in the expander checker (M57) and
-       one a top-level row (M61). The older rows were not run again.
+       one a top-level row (M61). The older rows of the changed units were run
+       again on commit 10d72d9, all killed or proved as before, except M04,
+       M07 and M12, which were not run.
 
 Continuous integration
 ----------------------
