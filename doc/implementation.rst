@@ -1267,8 +1267,9 @@ The streamed placement added the streamed key switch (``snk_ks_stream`` and
 changed the plan, the expander, the layer walker, the rescale, the
 dispatcher, the lanes and the base converter. We ran the static checks,
 the proofs, coverage and mutants on it as follows, on two cores of the
-shared build machine at a load of 20 to 50. The RTL is the same at every
-commit named. ``make test`` was not run as a whole.
+shared build machine at a load of 20 to 50. The design's RTL is the same at
+every commit named, and only the expander checker gained a check (commit
+65291ba). ``make test`` was not run as a whole.
 
 .. list-table::
    :header-rows: 1
@@ -1285,9 +1286,9 @@ commit named. ``make test`` was not run as a whole.
        comment that says so.
    * - ``make elab``
      - 56967b8
-     - Both builds pass. The warnings are the same 54, by file and kind, as
-       on the last commit before the streamed placement (c4f653f). None is in
-       a new module.
+     - Both builds pass. The warnings and notes are the same, by file and
+       kind, as on the last commit before the streamed placement (c4f653f).
+       None is in a new module.
    * - ``make formal``
      - 56967b8
      - Every task passes, in 520 s of wall time. Of the proofs, lanes_progress
