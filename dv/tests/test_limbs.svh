@@ -17,7 +17,7 @@
     mem.set_latency(random.range(20, 120), random.range(10, 60));
     mem.set_stalls(random.range(0, 20), random.range(0, 20), random.range(0, 20), random.range(0, 20),
                    random.range(0, 20));
-    ring_setup(4);
+    ring_setup(8);
     host.write_reg("IRQ_ENABLE", host.field_value("IRQ.DONE", 1) | host.field_value("IRQ.ERROR", 1));
 
     // Every limb, three digits of which the last is one limb short (32 limbs: 11, 11 and 10),
