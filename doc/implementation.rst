@@ -591,17 +591,22 @@ fields narrowed from 16 to 15 bits, which changed every unit that carries a
 scratchpad row. The mover also came to drive its write data, strobes, last and
 read ready from registers, and the scratchpad's arbiter to rotate modulo its
 port count. Every unit but snk_cmd and snk_pwr was therefore laid out again
-from commit 6b9973c. The expander was laid out once more from commit 7202818,
-after its workspace limb indices were widened to 13 bits. At that commit
-every other unit, and snk_seq with both halves as black boxes, synthesizes to
-the same netlist as at 6b9973c, byte for byte. The converter was laid out
-again from commit 987588e, which copies its shared multiplier operands per
-group of lanes (one copy of each in the reduced build's 8 lanes). The snk_cmd row was laid out from commit 496593c and the
+from commit 6b9973c. The snk_cmd row was laid out from commit 496593c and the
 snk_pwr row from the RTL of commit ee6722a. The command unit's RTL has changed
 since only in where its record offsets are named and how one failure signal is
 written, and synthesis of both units at commit 6b9973c gives the same
 netlists, byte for byte, as at release 1.0 (commit ecdf796), whose rows they
 are.
+
+The streamed placement (commit 56967b8) widened the scoreboard's regions from
+6 to 7 bits and gave every micro-op operand a block bit, so the issue port of
+each execution unit grew by 12 bits. It also added the streamed key-switch
+modules to the expander, the accumulating conversion to the converter and
+block reads to the lanes. The sequencer's two halves, the mover, the NTT unit,
+the lanes and the converter were therefore laid out again from commit 56967b8.
+At that commit snk_cmd, snk_spad, snk_auto and snk_pwr synthesize to the same
+netlists, byte for byte, as at commit c4f653f, so they keep their rows. The
+automorphism unit takes no micro-op port.
 
 .. list-table:: Reduced build after routing (ps)
    :header-rows: 1
@@ -627,32 +632,32 @@ are.
      - 0
      - proved
    * - snk_seq_expand
-     - 49,752
-     - 153,644
+     - 68,517
+     - 203,574
+     - 24.0
+     - 97.8
+     - 703.7
      - 32.7
-     - 80.6
-     - 683.0
-     - 30.0
      - 0
      - 0
      - proved from reset
    * - snk_seq_dispatch
-     - 255,200
-     - 878,771
-     - 387.4
-     - 57.8
-     - 607.0
-     - 29.1
+     - 290,471
+     - 979,223
+     - 278.1
+     - 53.4
+     - 600.9
+     - 16.7
      - 0
      - 0
      - proved from reset
    * - snk_dma
-     - 93,043
-     - 314,285
-     - 170.8
-     - 76.1
-     - 654.6
-     - 24.1
+     - 93,385
+     - 314,292
+     - 97.3
+     - 67.9
+     - 625.2
+     - 29.8
      - 0
      - 0
      - proved, two clocks
@@ -667,22 +672,22 @@ are.
      - 0
      - proved
    * - snk_ntt
-     - 111,343
-     - 346,893
-     - 113.2
-     - 53.2
-     - 655.9
-     - 24.8
+     - 111,877
+     - 344,545
+     - 149.0
+     - 56.8
+     - 751.5
+     - 23.1
      - 0
      - 0
      - proved
    * - snk_lanes
-     - 78,303
-     - 252,268
-     - 133.4
-     - 86.7
-     - 748.1
-     - 24.9
+     - 78,398
+     - 253,156
+     - 102.3
+     - 79.6
+     - 748.0
+     - 21.9
      - 0
      - 0
      - proved
@@ -697,12 +702,12 @@ are.
      - 0
      - proved
    * - snk_bconv
-     - 92,120
-     - 294,841
-     - 53.1
-     - 105.8
-     - 743.8
-     - 28.4
+     - 92,749
+     - 294,433
+     - 63.7
+     - 91.5
+     - 725.7
+     - 31.5
      - 0
      - 0
      - proved
@@ -722,20 +727,23 @@ cells. Every unit reached GDS with every net routed and no
 violation in the router's DRC report, each at its first attempt with the
 settings of ``syn/config.mk``.
 
-The layouts of commit 6b9973c ran on four cores of the shared 8-core build
-machine, beside other jobs, under a load of about 10 to 17. Two layouts ran at
-a time, each with two cores (``PNR_CORES=2``), and each proof had four
-threads. The dispatcher's proof ran beside the NTT unit's layout and proof.
 The Makefile writes these figures to ``time.txt`` (the flow up to GDS) and
 ``eq_time.txt`` (the proof alone) in the unit's layout folder. CPU time is
 user and system time together, and memory is the peak resident size of the
-largest single process. The snk_cmd and snk_pwr rows keep the figures of their
-own layouts. The command unit then had two cores and a proof with four
-threads, beside other layouts under a load of about 17, and the power
-controller had one core. The expander's layout of commit 7202818 had two
-cores shared with other runs and a proof with two threads. The converter's
-layout of commit 987588e had two cores and its proof two threads, on two
-cores of the shared build machine.
+largest single process. The layouts of commit 56967b8 shared two cores of the
+8-core build machine with each other, with the gate-level runs and with other
+jobs, under a load of about 18 to 50. Up to four layouts ran at a time, each
+with ``PNR_CORES=2``, and each proof had two threads. Their wall times are
+therefore several times their CPU times, and the CPU times are the better
+guide to the cost of a layout.
+
+The snk_spad and snk_auto rows keep the figures of their layouts of commit
+6b9973c. Those ran on four cores of the build machine under a load of about
+10 to 17, two layouts at a time, each with two cores and a proof with four
+threads. The snk_cmd and snk_pwr rows keep the figures of their own layouts.
+The command unit then had two cores and a proof with four threads, beside
+other layouts under a load of about 17, and the power controller had one
+core.
 
 .. list-table:: Run time and memory of each layout and proof
    :header-rows: 1
@@ -757,29 +765,29 @@ cores of the shared build machine.
      - 36
      - 0.9
    * - snk_seq_expand
-     - 7202818
-     - 823
-     - 353
-     - 1.1
-     - 436
-     - 165
-     - 1.3
+     - 56967b8
+     - 3,167
+     - 571
+     - 1.4
+     - 1,501
+     - 389
+     - 1.7
    * - snk_seq_dispatch
-     - 6b9973c
-     - 1,499
-     - 2,089
-     - 5.5
-     - 1,034
-     - 1,848
-     - 6.4
+     - 56967b8
+     - 5,920
+     - 2,278
+     - 6.2
+     - 2,119
+     - 2,427
+     - 7.2
    * - snk_dma
-     - 6b9973c
-     - 463
-     - 658
+     - 56967b8
+     - 1,322
+     - 612
      - 2.1
-     - 79
-     - 118
-     - 2.1
+     - 189
+     - 109
+     - 1.9
    * - snk_spad
      - 6b9973c
      - 1,434
@@ -789,21 +797,21 @@ cores of the shared build machine.
      - 73
      - 1.5
    * - snk_ntt
-     - 6b9973c
-     - 868
-     - 831
+     - 56967b8
+     - 2,026
+     - 860
      - 2.3
-     - 153
-     - 253
-     - 2.4
+     - 413
+     - 260
+     - 2.3
    * - snk_lanes
-     - 6b9973c
-     - 487
-     - 648
+     - 56967b8
+     - 2,213
+     - 644
      - 1.8
-     - 72
-     - 112
-     - 1.7
+     - 247
+     - 105
+     - 1.6
    * - snk_auto
      - 6b9973c
      - 71
@@ -813,12 +821,12 @@ cores of the shared build machine.
      - 8
      - 0.2
    * - snk_bconv
-     - 987588e
-     - 347
-     - 596
+     - 56967b8
+     - 2,910
+     - 722
      - 2.0
-     - 61
-     - 97
+     - 304
+     - 116
      - 1.7
    * - snk_pwr
      - ee6722a
@@ -853,23 +861,25 @@ setup limited it. The second layout, with the scratchpad's own macro
 placement, left 330 router violations where the strips of two banks
 touched. The third, with the strips spaced, is the placement still in use.
 
-The NTT unit's worst setup path at WC lies inside a butterfly's multiplier,
-from ``g_butterfly[1].u_butterfly.pre_factor[18]`` to
+The NTT unit's worst setup path at WC now runs from its micro-op input
+(``uop.issue[281]``) to the read row register ``rd_row_b[14]``. At commit
+6b9973c it lay inside a butterfly's multiplier, from
+``g_butterfly[1].u_butterfly.pre_factor[18]`` to
 ``g_butterfly[1].u_butterfly.u_lane_mul.s1_hi[53]``.
 
 The sequencer is laid out and proved as its two halves, snk_seq_expand and
 snk_seq_dispatch, each as a unit of its own from the same ``syn/config.mk``
 and SDC, because the proof of the whole sequencer gave no answer within
 budgets of 24, 45 and 19 minutes, the last two while it was still reading the
-two designs. At commit 7202818 the expander synthesizes to 49,752 cells with
-8,925 registers and the dispatcher to 255,200 cells with 66,113 registers.
+two designs. At commit 56967b8 the expander synthesizes to 68,517 cells with
+9,973 registers and the dispatcher to 290,471 cells with 70,849 registers.
 snk_seq adds no logic
 between them. Its RTL instantiates the two and joins them through
 ``snk_seq_if``, which holds signals and modports alone. ``make pnr``
 checks this on a netlist too. It synthesizes snk_seq with both halves as black
 boxes and fails unless the netlist holds the two instances and nothing else,
 with no cell and no assignment (``$(BUILD)/syn/reduced/snk_seq_wiring``). At
-commit 7202818 it holds the two instances and the 481 nets between them.
+commit 56967b8 it holds the two instances and the 493 nets between them.
 
 Synthesis re-encodes the halves' state machines, so both proofs start the two
 designs from two cycles of reset (``UNIT_RESET_snk_seq_expand`` and
@@ -905,41 +915,41 @@ half assumes at its input.
      - Input slack
      - Joined slack
    * - ``idle``, dispatcher to expander (worst)
-     - 387.4
+     - 340.5
      -
-     - 539.4
-     - 88.0
+     - 655.5
+     - 157.2
    * - ``prime_we``, expander to dispatcher
-     - 636.5
+     - 627.9
      -
-     - 443.3
-     - 241.0
+     - 387.8
+     - 176.9
    * - ``flush`` to ``uop_ready``, expander to dispatcher and back
-     - 374.5
-     - 529.3
-     - 1,200.2
-     - 426.4
+     - 542.7
+     - 461.5
+     - 1,194.6
+     - 521.2
 
-The figures are those of commit 7202818. The dispatcher's ``idle`` comes
-from its units' busy flags (``ntt_uop.busy`` on the worst path), and the
-expander takes it into its layer walker (``u_layer.kernel_out_addr``). At
-commit 6b9973c that input had 841.5 ps of slack and the join 390.1 ps.
-Synthesis of the widened expander rebuilt the logic from ``idle`` into
-``kernel_out_addr`` with two more gate levels, and the layout added four hold
-buffers on it, so the join keeps 88.0 ps, the least margin between the halves
-so far. The path to the dispatcher's
+The figures are those of commit 56967b8. The dispatcher's ``idle`` comes
+from its units' busy flags (``lanes_uop.busy`` on the worst path), and the
+expander takes it into its layer walker (``u_layer.group_mask_addr``). At
+commit 7202818 that path joined with 88.0 ps, through the walker's
+``kernel_out_addr``. The path to the dispatcher's
 ``prime_we`` input starts at the context read port (``rd.rsp_valid``), an
 input of snk_seq, and ends in the scoreboard (``u_scoreboard.queue_count``).
 Its sum keeps the SDC's budget at that port, as a layout of the whole unit
 would. The expander's worst output is a bit of ``uop`` from its FIFO's read
 pointer. The join
-covers 453 crossings with a timed path, the path back through the dispatcher
-included. The other 29 bits are bits of ``uop`` tied to constants.
+covers 458 crossings with a timed path, the path back through the dispatcher
+included. The other 36 bits are bits of ``uop`` tied to constants.
 
-The dispatcher grows from 255,200 cells to 878,771 instances. The resizer
-inserted 221,394 hold buffers, all but 981 of them in the two repairs after
+The dispatcher grows from 290,471 cells to 979,223 instances. The resizer
+inserted 243,138 hold buffers, all but 1,118 of them in the two repairs after
 clock tree synthesis, and the clock tree and the fill and tap cells make up
-the rest.
+the rest. The expander's synthesis estimate missed the clock by 110 ps, on a
+path from the setup's configuration register (``u_setup.cfg``) to the
+output address of the overlap scan (``u_overlap.address``), and its layout
+met setup at WC with 24.0 ps to spare.
 
 The mover has a second clock port, ``clk_dp``, its gated datapath clock. The
 SDC defines it as a clock of the same period when the port exists, and the
@@ -1035,9 +1045,9 @@ random traffic can reach. The sequencer, for example, never issues a
 micro-op there.
 
 Every run prints the checked outputs that it never drove high. The table
-lists them for the runs on commits 7202818 and 6b9973c, and the earlier runs
-at commits b4464fc and 9429f6b gave the same lists. Note that ``qaccept_n`` is active
-low.
+lists them for the runs on commits 56967b8, 7202818 and 6b9973c, and the
+earlier runs at commits b4464fc and 9429f6b gave the same lists. Note that
+``qaccept_n`` is active low.
 
 .. list-table:: Checked control outputs never driven high
    :header-rows: 1
@@ -1102,18 +1112,17 @@ low.
 Results
 ~~~~~~~
 
-``make gate`` passes on commit 7202818, whose RTL is that of the widened
-workspace limb indices. With the netlists already built it ran on two cores
-of the shared build machine, which other long runs also used, in 1,841 s of
-wall time and 1,367 s of CPU time. It also passed on commit 6b9973c, whose
-netlists differ only in the sequencer, in 2,784 s of wall time and 2,400 s
-of CPU time with the synthesis of the nine units on one shared core. That
-synthesis took 370 s of CPU time with a peak of 1.9 GB (the sequencer).
+``make gate`` passes on commit 56967b8, whose RTL adds the streamed
+placement. It ran on two cores of the shared build machine beside the
+layouts of the same commit and other jobs, under a load of about 18 to 50, so
+its wall times are several times its CPU times. The synthesis of the
+nine units for it took 424 s of CPU time with a peak of 1.6 GB (the
+sequencer). The earlier runs at commits 7202818, 6b9973c, b4464fc and
+9429f6b also passed.
 
 CPU time in the table is user and system time together, and memory is the
 simulator's peak resident size. The figures of ``make gate-xstart`` are sums
-over its nine runs, and its peak is the largest of them (the sequencer). Wall
-time exceeds CPU time where the core was shared.
+over its nine runs, and its peak is the largest of them (the sequencer).
 
 .. list-table::
    :header-rows: 1
@@ -1126,31 +1135,38 @@ time exceeds CPU time where the core was shared.
      - Peak memory
    * - ``make gate-xstart``
      - passed, all nine units
-     - 113 s
-     - 45 s
-     - 0.59 GB
+     - 320 s
+     - 43 s
+     - 0.65 GB
    * - ``make gate-top-regs``
      - passed
-     - 44 s
-     - 12 s
-     - 1.06 GB
+     - 75 s
+     - 15 s
+     - 1.09 GB
    * - ``make gate-top-rotsum``
      - passed, both outputs equal to the model, record after 581,756 cycles
        at 1,165,917 ns as in the RTL run of the same job
-     - 28 min
-     - 22 min
+     - 66 min
+     - 25 min
      - 1.45 GB
 
 The RTL run of the same job is row top-red-rotsum with ``+ROTSUM_JOBS=1``
 added to its line. On the same cores and commit it passed with the same
-record, 581,756 cycles at 1,165,917 ns, in 103 s of wall time, 52 s of CPU
-time and 0.41 GB. It gives the same record on commit 6b9973c, so the wider
-indices do not move this job. The register test's CPU time was 38 s in the
-run on commit 6b9973c, and the cause of the difference was not looked for.
+record, 581,756 cycles at 1,165,917 ns, in 67 s of wall time and 54 s of
+CPU time. It gave the same record on commits 7202818 and 6b9973c, so
+neither the wider workspace limb indices nor the streamed placement move
+this job. The earlier runs at commits 9429f6b and b4464fc recorded 580,797
+cycles, the count that the RTL run gave on their RTL.
 
-The earlier runs at commits 9429f6b and b4464fc also passed. Their record
-came after 580,797 cycles, the count that the RTL run gave on their RTL. The
-RTL has changed since.
+No streamed job runs at gate level yet. The netlists simulate about 385
+cycles per CPU second, from the rotation sum above. The shortest first job
+of a streamed rotation sum at N = 2^12 beyond the spilled placement's limb
+count, in test stream_unkeyed (32 limbs, two rotations by 0 and a rescale),
+takes 920,171 cycles in the RTL, so it would need about 40 minutes of CPU
+time alone. The first job of test all_limbs with the streamed rule takes
+about 7.6 M cycles, or about five and a half hours. The second job of
+stream_unkeyed (510,342 cycles, about 22 minutes) is the one that comes
+closest, but the test has no plusarg to run it alone.
 
 Scratchpad proof
 ----------------
