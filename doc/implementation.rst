@@ -608,6 +608,14 @@ At that commit snk_cmd, snk_spad, snk_auto and snk_pwr synthesize to the same
 netlists, byte for byte, as at commit c4f653f, so they keep their rows. The
 automorphism unit takes no micro-op port.
 
+The expander was laid out once more from commit ad250c0. Its streamed key
+switch now registers the rotation's weight address and the next limb offsets
+a cycle ahead, and leaves the last add of a workspace or output address to
+the emit stage. At that commit every other unit, the dispatcher and snk_seq
+with both halves as black boxes synthesize to the same netlists, byte for
+byte, as at commit 56967b8. The netlist of the whole sequencer, which
+``make gate`` simulates, changes with its expander.
+
 .. list-table:: Reduced build after routing (ps)
    :header-rows: 1
 
@@ -632,12 +640,12 @@ automorphism unit takes no micro-op port.
      - 0
      - proved
    * - snk_seq_expand
-     - 68,517
-     - 203,574
-     - 24.0
-     - 97.8
-     - 703.7
-     - 32.7
+     - 67,342
+     - 202,545
+     - 24.3
+     - 96.6
+     - 705.6
+     - 32.4
      - 0
      - 0
      - proved from reset
@@ -735,7 +743,10 @@ largest single process. The layouts of commit 56967b8 shared two cores of the
 jobs, under a load of about 18 to 50. Up to four layouts ran at a time, each
 with ``PNR_CORES=2``, and each proof had two threads. Their wall times are
 therefore several times their CPU times, and the CPU times are the better
-guide to the cost of a layout.
+guide to the cost of a layout. The expander's layout of commit ad250c0 had
+the same two cores with ``PNR_CORES=2`` and a proof with two threads, beside
+the synthesis of the other units and the gate-level runs, under a load of
+about 12 to 20.
 
 The snk_spad and snk_auto rows keep the figures of their layouts of commit
 6b9973c. Those ran on four cores of the build machine under a load of about
@@ -765,13 +776,13 @@ core.
      - 36
      - 0.9
    * - snk_seq_expand
-     - 56967b8
-     - 3,167
-     - 571
+     - ad250c0
+     - 1,995
+     - 480
      - 1.4
-     - 1,501
-     - 389
-     - 1.7
+     - 426
+     - 264
+     - 1.6
    * - snk_seq_dispatch
      - 56967b8
      - 5,920
@@ -871,15 +882,16 @@ The sequencer is laid out and proved as its two halves, snk_seq_expand and
 snk_seq_dispatch, each as a unit of its own from the same ``syn/config.mk``
 and SDC, because the proof of the whole sequencer gave no answer within
 budgets of 24, 45 and 19 minutes, the last two while it was still reading the
-two designs. At commit 56967b8 the expander synthesizes to 68,517 cells with
-9,973 registers and the dispatcher to 290,471 cells with 70,849 registers.
+two designs. At commit ad250c0 the expander synthesizes to 67,342 cells with
+10,253 registers and the dispatcher to 290,471 cells with 70,849 registers.
 snk_seq adds no logic
 between them. Its RTL instantiates the two and joins them through
 ``snk_seq_if``, which holds signals and modports alone. ``make pnr``
 checks this on a netlist too. It synthesizes snk_seq with both halves as black
 boxes and fails unless the netlist holds the two instances and nothing else,
 with no cell and no assignment (``$(BUILD)/syn/reduced/snk_seq_wiring``). At
-commit 56967b8 it holds the two instances and the 493 nets between them.
+commit ad250c0 it holds the two instances and the 493 nets between them,
+in the same netlist as at commit 56967b8.
 
 Synthesis re-encodes the halves' state machines, so both proofs start the two
 designs from two cycles of reset (``UNIT_RESET_snk_seq_expand`` and
@@ -914,41 +926,48 @@ half assumes at its input.
      - Through slack
      - Input slack
      - Joined slack
-   * - ``idle``, dispatcher to expander (worst)
+   * - ``idle``, dispatcher to expander
      - 340.5
      -
-     - 655.5
-     - 157.2
-   * - ``prime_we``, expander to dispatcher
-     - 627.9
+     - 702.1
+     - 203.8
+   * - ``prime_we``, expander to dispatcher (worst)
+     - 626.0
      -
      - 387.8
-     - 176.9
+     - 175.0
    * - ``flush`` to ``uop_ready``, expander to dispatcher and back
-     - 542.7
+     - 567.4
      - 461.5
-     - 1,194.6
-     - 521.2
+     - 1,104.0
+     - 455.3
 
-The figures are those of commit 56967b8. The dispatcher's ``idle`` comes
-from its units' busy flags (``lanes_uop.busy`` on the worst path), and the
-expander takes it into its layer walker (``u_layer.group_mask_addr``). At
-commit 7202818 that path joined with 88.0 ps, through the walker's
-``kernel_out_addr``. The path to the dispatcher's
-``prime_we`` input starts at the context read port (``rd.rsp_valid``), an
-input of snk_seq, and ends in the scoreboard (``u_scoreboard.queue_count``).
-Its sum keeps the SDC's budget at that port, as a layout of the whole unit
-would. The expander's worst output is a bit of ``uop`` from its FIFO's read
-pointer. The join
-covers 458 crossings with a timed path, the path back through the dispatcher
+The figures are those of commit ad250c0. The dispatcher's side comes from
+its layout of commit 56967b8, whose netlist is the same. The worst path
+now runs to the dispatcher's ``prime_we`` input. It starts at the context
+read port (``rd.rsp_valid``), an input of snk_seq, and ends in the
+scoreboard (``u_scoreboard.queue_count``). Its sum keeps the SDC's budget at
+that port, as a layout of the whole unit would. The dispatcher's ``idle``
+comes from its units' busy flags (``lanes_uop.busy`` on the worst path), and
+the expander takes it into its layer walker (``u_layer.group``). That path
+joined with 157.2 ps at commit 56967b8, through the walker's
+``group_mask_addr``, and with 88.0 ps at commit 7202818, through its
+``kernel_out_addr``. The expander's worst output is a bit of ``prime_data``,
+which it passes on from the context read data (``rd.rsp_data``). At commit
+56967b8 it was a bit of ``uop`` from its FIFO's read pointer. The join covers
+458 crossings with a timed path, the path back through the dispatcher
 included. The other 36 bits are bits of ``uop`` tied to constants.
 
 The dispatcher grows from 290,471 cells to 979,223 instances. The resizer
 inserted 243,138 hold buffers, all but 1,118 of them in the two repairs after
 clock tree synthesis, and the clock tree and the fill and tap cells make up
-the rest. The expander's synthesis estimate missed the clock by 110 ps, on a
-path from the setup's configuration register (``u_setup.cfg``) to the
-output address of the overlap scan (``u_overlap.address``), and its layout
+the rest. At commit ad250c0 the expander's synthesis estimate misses the
+clock by 20 ps, on a path from the setup's configuration register
+(``u_setup.cfg``) to the streamed key switch's key address
+(``u_ks_stream.key_addr``). Its layout meets setup at WC with 24.3 ps to
+spare, from the context read data (``rd.rsp_data``) to the setup's
+``levels_addr``. At commit 56967b8 the estimate missed by 110 ps, into the
+output address of the overlap scan (``u_overlap.address``), and the layout
 met setup at WC with 24.0 ps to spare.
 
 The mover has a second clock port, ``clk_dp``, its gated datapath clock. The
