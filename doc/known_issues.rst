@@ -61,31 +61,32 @@ Targets
        the arrays now sleep three cycles after the request).
    * - Accuracy
      - 2^-20 mean, 2^-16 maximum
-     - Met by ``make accuracy`` at commit 6233cad, whose RTL is the
+     - Met by ``make accuracy`` at commit c638ffc, whose RTL is the
        current one: 2^-24.17 mean and 2^-21.72 maximum against NumPy, in a
-       run of 45,008,826 cycles with read data on 48.4% of them, which took
-       152 minutes in the simulator on one core of a loaded machine. Its
-       make process was ended by a signal from another job after 89 minutes,
-       the simulation ran on to its end, and the target's last step was run
-       by hand on its dump.
+       run of 45,008,826 cycles (the same as in release 1.0) with read data
+       on 48.4% of them, which took 68 minutes in the simulator on one core.
+   * - Streamed rotation sum at N = 2^16 on 32 limbs, read data valid
+     - at least 80% (an aim of the microarchitecture document, not a
+       requirement)
+     - Met: 90.1% in ``make stream-rotsum`` at commit 049a273, whose RTL is
+       the current one (19,409,516 cycles, NTT enable off 81.1%, converter
+       off 81.3%, no bank awake without live data beyond its wake window).
+       The layer with one keyed call reads on 82.2% of its cycles (``make
+       stream-conv``). These targets run outside CI.
    * - Core clock, 450 MHz on ASAP7
      - no negative slack
-     - Missed by the converter (snk_bconv) by 2 ps of the synthesis
-       estimate on commit 7202818, from the table coefficient ``x2_coeff``
-       to the first stage of a lane's multiplier, and met by every other
-       unit and part of the full build (``make synth``, figures in the
-       implementation document). The converter's RTL has not changed since
-       commit 85c30ef, which met by 17 ps, but the package's row fields
-       grew and synthesis built another netlist. Two attempts without an RTL
-       change did not close it at an acceptable cost. A build for speed
-       meets with 845 ps to spare but takes 50% more cells and 27% more
-       area, and a higher synthesis effort gave the same netlist. The best
-       of four builds from other seeds missed by under 1 ps. The fix
-       belongs in the RTL, for example a copy of ``x2_coeff`` for each group
-       of lanes, so that the shared register no longer drives all 64 lanes
-       through one buffer tree. The full build is not laid out. With the
-       grant and the bank's ready registered, the write data picked in
-       each bank and the port queues popped by pointer, the grant path's four
+     - Met by the synthesis estimate of every unit on commit d93cdf8 and of
+       every scratchpad part on commit 7202818 (``make synth``, figures in
+       the implementation document). The margins are thin in the NTT unit
+       (0 ps) and the converter (2 ps), so another draw of the cells can
+       miss. The converter missed by 2 ps before its multipliers' shared
+       operands were registered once per group of eight lanes. The
+       sequencer missed by 186 ps when the streamed placement was first
+       built. Three address values of the streamed key switch formed a cycle
+       ahead and an add moved into its emit stage brought it to 36 ps. The
+       full build is not laid out. With the grant and the bank's ready
+       registered, the write data picked in each bank and the port queues
+       popped by pointer, the grant path's four
        segments fit on a full-size floorplan by the wire estimate (``make
        synth-spad-join``): 841 ps from a port queue to a launch register,
        1,634 ps from a corner bank's ready to a launch register, 2,094 ps
@@ -97,86 +98,85 @@ Targets
        equal to the RTL
      - Met on the current RTL by every unit: every net routed, no DRC
        violation, no negative slack at WC and BC, and every routed netlist
-       proved equal to its RTL (``make pnr``). The sequencer is laid out and
-       proved as its expander and dispatcher, from reset, and the two join at
-       WC with 88.0 ps to spare without the wire between them. snk_spad, on
-       its own macro placement, closes with 59.6 ps of setup at WC and
-       25.6 ps of hold at BC. The least setup slack at WC is 32.7 ps
-       (snk_seq_expand, commit 7202818) and the least hold slack at BC
-       24.1 ps (snk_dma, commit 6b9973c).
+       proved equal to its RTL (``make pnr``). The units that the streamed
+       placement changed were laid out again at commit 56967b8, and the
+       expander once more at commit ad250c0, whose RTL is the current one.
+       The sequencer is laid out and proved as its expander and dispatcher,
+       from reset, and the two join at WC with 175.0 ps to spare without the
+       wire between them. snk_spad, on its own macro placement, closes with
+       59.6 ps of setup at WC and 25.6 ps of hold at BC. The least setup
+       slack at WC is 24.3 ps (snk_seq_expand) and the least hold slack at
+       BC 16.7 ps (snk_seq_dispatch).
    * - Coverage
      - 90% of lines and branches
-     - Met. ``make coverage`` on commit 67219c1 gives 99.5% of lines (4,423
-       of 4,445) and 98.3% of branches (1,435 of 1,460) over every RTL file,
-       merged from the Verilator rows of ``dv/tests.txt`` (unit tests and
-       top-level tests on both builds), and hits all 63 cover points. The
-       lowest file is snk_seq_layer.sv at 89.7% of branches.
+     - Met. ``make coverage`` on commit 8883714, whose RTL is the current
+       one, gives 99.5% of lines (5,520 of 5,549) and 98.4% of branches
+       (1,798 of 1,828) over every RTL file, merged from the Verilator rows
+       of ``dv/tests.txt`` (unit tests and top-level tests on both builds)
+       but top-red-vl-all_limbs, which has since left CI, and hits all 63
+       cover points.
 
-Not built yet
--------------
+Limits
+------
 
-Every feature of the interface document is built, but large rings hold few
-limbs. The placements keep c0, c1 and the key ring of a call resident as
-whole limbs, so until a streamed placement is built the largest limb count
-n = L + 1 that completes falls quickly with N. The table gives it for a few
-job shapes, over dnum 1 to 4 and k = alpha or alpha + 1, with ws_size at
-its largest (0xFFFFFFC0). Every smaller n also runs, and the figure in
-parentheses is the same job with RESCALE. The 32x32 layer has N/2048
-channels in and out, and the accuracy column is the 16x16x16 to 8x8x32
-stride-2 layer. DESC marks a layer that does not fit N/2 slots, and "none"
-a job that ends with CAPACITY at every n.
-
-======= ===== ========= ========= ========= ========= ========= ========
-Build   N     ROTSUM    ROTSUM    ROTSUM    CONV 3x3  CONV 3x3  CONV 3x3
-              R=1 O=1   R=8 O=1   R=8 O=8   8x8x4     32x32     accuracy
-======= ===== ========= ========= ========= ========= ========= ========
-full    2^12  32        32        32        32        32        DESC
-full    2^13  32        32        32        32        32        32
-full    2^14  32        32        22 (21)   32        17        21
-full    2^15  12 (11)   12 (11)   none      12        none      none
-full    2^16  2         2         none      none      none      none
-reduced 2^12  11 (10)   11 (10)   none      11        5         DESC
-======= ===== ========= ========= ========= ========= ========= ========
-
-At 2^15 and 2^16 the scratchpad has only 64 and 32 limb slots, so c0, c1,
-the key ring and the special-basis accumulators of a call with several
-outputs no longer fit, and at 2^14 the kernel call of a layer with many
-groups sets the bound. The reference model's ``snk_model_check limits``
-prints the table from the Capacity rule of the interface document, and
-``dv/model/test_limits.py`` (``make test-model``) checks it against the
-model. The rows top-red-max_limbs and top-red-max_limbs-rs run the reduced
-build at 11 limbs, at 10 limbs with a rescale, and to CAPACITY at 12.
+Every feature of the interface document is built. A call that fits neither
+resident nor spilled runs streamed, so on both builds every ring degree runs
+with every limb count up to 32 (the reduced build at N = 2^12 only), and a
+job ends with CAPACITY only when its workspace is too small or a CONV has G
+or m above 64. ``dv/model/test_limits.py`` (``make test-model``) checks the
+model's limits table, 32 limbs for every job shape and N on both builds,
+with DESC where a layer does not fit N/2 slots. The claim holds for the two
+builds of this release. A build with other parameters needs, at each N, at
+least the slots of the largest streamed placement at J = 1 (interface
+document, section "Capacity"), and no such build is tested.
 
 The full build is synthesized and timed in units and parts but not laid
 out, because even the reduced build is past the 40,000 cells of a
 whole-block layout.
 
-The design of the streamed placement (microarchitecture document, section
-"Streamed placement", and the interface document's Capacity section) has
-these open points, found while its RTL was being written and not yet
-folded into the documents:
-
-* The plan spends the slots left after the base placement on its extras in
-  a fixed order, but the documents do not say whether the walk stops at the
-  first extra that does not fit or goes on to the next. For example, on the
-  full build at N = 2^15 a ROTSUM with n = 2, k = 1, dnum 1 and R = O = 9
-  has no room for a second ModDown target (18 slots) but has room for the
-  second digit buffer (1 slot). The choice changes cycle counts, not bits.
-* The first keyed group parks its digits whenever H > 1, but when no later
-  group has a keyed rotation the parked digits are never read. For example,
-  a ROTSUM with R = 7, O = 8 and rotations {0, 0, 0, 0, 1, 2047, 3} runs
-  in two groups, and group 0's rotations are all by 0. The workspace formula
-  counts those limbs either way.
-* The cost of 128 regions leaves out the ``block`` bit of each operand. The
-  160 pending micro-ops carry 960 such bits, so the dispatcher grows by about
-  1,000 flops more than the section's estimate.
-* The interface document gives no outcome for ROTSUM outputs that overlap
-  each other, and only the microarchitecture document says that an output
-  may overlap the input.
-
 Weaknesses
 ----------
 
+* The streamed placement's largest cases run only outside CI. The rotation
+  sum, the layer with one keyed call and the layer with a keyed call of every
+  kind at N = 2^16 on 32 limbs are make targets (``make stream-rotsum``,
+  ``make stream-conv``, ``make stream-layer``) of half an hour to an hour of
+  CPU time each. All three passed bit-exact on commit 049a273, in 19.4 M,
+  23.4 M and 49.7 M cycles. In CI the full build streams one call at 2^16 on
+  3 limbs (top-stream_2p16), and the reduced build streams at 2^12 on up to
+  32 limbs. The Verilator run of top-red-all_limbs is in ``make
+  test-release`` only, because its streamed 32-limb rotation sum takes too
+  long in the coverage build.
+* The 3x3 layer on 32 limbs of the reduced build runs only in ``make
+  test-release`` (row top-red-all_limbs-layer, 678 CPU-seconds on commit
+  408143a, bit-exact). top-red-all_limbs runs a 1x1 layer on every limb in
+  CI.
+* The random test's streamed chains on the reduced build start at level 12 or
+  below, so that a seed stays within a few hundred CPU-seconds. Seed 27 runs
+  in CI, and seeds 7 and 17 in ``make test-release``.
+* No streamed row runs with a long write latency, and no checker assertion or
+  top-level row covers the rule that a channel sum streamed in place loads
+  under one region of the sum extent and stores under the other (design
+  review, DR-29). The expander's unit test runs that case bit-exact.
+* No streamed job runs at the gate level. The netlists simulate about 385
+  cycles a CPU-second, and the shortest first streamed job of the tests
+  (stream_unkeyed, 920,171 cycles) would take about 40 minutes.
+* The lanes' progress proof issues no block operands, so the lanes' block
+  read is checked only in simulation (unit-lanes and the streamed top-level
+  rows). The scoreboard proof stays at 4 regions, so the dispatcher's 128
+  regions are checked in simulation only.
+* The expander's unit test checks the micro-op stream against its model in
+  program order, so it cannot see two regions that share rows at the same
+  time. Mutant M61 (a second temporary slot in a streamed rescale) passed it
+  and was killed only by the top-level row top-red-stream_unkeyed.
+* The streamed key switch's micro-op builder repeats parts of the resident
+  one's (the multiply, transform and store steps of a limb end, for
+  example), written out again for its own operands. A shared function would
+  serve both, but it is an RTL change with its own closure.
+* The simulator printed a note that it hit an internal fault and started
+  anew in one earlier run of the 2^16 layer with one keyed call (commit
+  687f10a). That run still matched the model, but took about twice the CPU
+  time of the later run on commit 049a273, which had no such note.
 * Rows that repeat a CI row's test on another seed or in the other
   simulator run only in ``make test-release`` (test documentation, section
   Rows outside CI). In CI the full build's key streaming, backpressure,
@@ -255,9 +255,9 @@ Weaknesses
   delay, and the part has 18,854 port bits. For the same reason the bank's timing model
   takes about 4.6 minutes of wall time for each corner.
 * Some full-build margins are thin by the synthesis estimate at commit
-  7202818: the lanes 2 ps, and the NTT unit and the mover 12 ps (the mover
-  from ``u_unpack.fill`` to ``pwr.mem_active``). The full build is not laid
-  out, so these are not confirmed by a layout.
+  d93cdf8: the NTT unit 0 ps, the converter 2 ps and the lanes 11 ps. The
+  scratchpad parts were last synthesized at commit 7202818. The full build
+  is not laid out, so these are not confirmed by a layout.
 * The random test (rows top-random-s* and top-red-random-s*) draws jobs at
   N = 2^12 only, to keep each row to a few minutes. Its draw is weighted by
   the model's own CAPACITY prediction, so four in five jobs that the model
@@ -323,7 +323,7 @@ Weaknesses
   The fault rows of the random test also make the DR-15 case and an AXI_WR
   record at the top level on the full build (seeds 106 and 135), in the
   simulator only.
-* 22 lines and 25 branches are hit by no test in ``make coverage``, and the
+* 29 lines and 30 branches are hit by no test in ``make coverage``, and the
   test documentation (section Unreached lines and branches) gives each with
   its reason. Most are in the sequencer's handling of layer errors and
   stops: the layer walker's shape and workspace checks, its field check,
@@ -331,8 +331,8 @@ Weaknesses
   WkFinal step, and the expander's stop checks in the states between a
   layer's calls. The layer_errors, layer_limits and layer_axi_error rows
   are written for several of these but run only in the simulator, which
-  counts no coverage. No reason is known for four points, at a layer call
-  whose plan fails and at a conversion table too large for its packed slot.
+  counts no coverage. For the check of a conversion table too large for its
+  packed slot it is not known whether a supported context reaches it.
   The expander's rule that a setup read's error wins over an abort that
   reaches it before the setup is done is reached only in the expander's unit
   test (rows unit-expand, unit-expand-vl and unit-expand-64), which aborts
