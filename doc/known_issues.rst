@@ -109,12 +109,12 @@ Targets
        BC 16.7 ps (snk_seq_dispatch).
    * - Coverage
      - 90% of lines and branches
-     - Met. ``make coverage`` on commit 8883714, whose RTL is the current
-       one, gives 99.5% of lines (5,520 of 5,549) and 98.4% of branches
-       (1,798 of 1,828) over every RTL file, merged from the Verilator rows
-       of ``dv/tests.txt`` (unit tests and top-level tests on both builds)
-       but top-red-vl-all_limbs, which has since left CI, and hits all 63
-       cover points.
+     - Met. ``make coverage`` in the run of ``.ci/run`` on commit c0c5101,
+       whose RTL is the current one, gives 99.5% of lines (5,554 of 5,583)
+       and 98.4% of branches (1,804 of 1,834) over every RTL file, merged
+       from the Verilator rows of ``dv/tests.txt`` (unit tests and top-level
+       tests on both builds), and hits all 63 cover points. The lowest file
+       is snk_seq_layer.sv at 90.7% of branches.
 
 Limits
 ------
