@@ -1064,8 +1064,8 @@ random traffic can reach. The sequencer, for example, never issues a
 micro-op there.
 
 Every run prints the checked outputs that it never drove high. The table
-lists them for the runs on commits 56967b8, 7202818 and 6b9973c, and the
-earlier runs at commits b4464fc and 9429f6b gave the same lists. Note that
+lists them for the runs on commits ad250c0, 56967b8, 7202818 and 6b9973c,
+and the earlier runs at commits b4464fc and 9429f6b gave the same lists. Note that
 ``qaccept_n`` is active low.
 
 .. list-table:: Checked control outputs never driven high
@@ -1131,13 +1131,13 @@ earlier runs at commits b4464fc and 9429f6b gave the same lists. Note that
 Results
 ~~~~~~~
 
-``make gate`` passes on commit 56967b8, whose RTL adds the streamed
-placement. It ran on two cores of the shared build machine beside the
-layouts of the same commit and other jobs, under a load of about 18 to 50, so
-its wall times are several times its CPU times. The synthesis of the
-nine units for it took 424 s of CPU time with a peak of 1.6 GB (the
-sequencer). The earlier runs at commits 7202818, 6b9973c, b4464fc and
-9429f6b also passed.
+``make gate`` passes on commit ad250c0, where only the sequencer's netlist
+differs from that of commit 56967b8, through its expander. It ran on two
+cores of the shared build machine beside the expander's layout of the same
+commit and other jobs, under a load of about 12 to 20, so its wall times are
+about twice its CPU times. The synthesis of the nine units for it took 347 s
+of CPU time with a peak of 1.8 GB (the sequencer). The earlier runs at
+commits 56967b8, 7202818, 6b9973c, b4464fc and 9429f6b also passed.
 
 CPU time in the table is user and system time together, and memory is the
 simulator's peak resident size. The figures of ``make gate-xstart`` are sums
@@ -1154,27 +1154,27 @@ over its nine runs, and its peak is the largest of them (the sequencer).
      - Peak memory
    * - ``make gate-xstart``
      - passed, all nine units
-     - 320 s
+     - 203 s
      - 43 s
-     - 0.65 GB
+     - 0.66 GB
    * - ``make gate-top-regs``
      - passed
-     - 75 s
-     - 15 s
-     - 1.09 GB
+     - 91 s
+     - 13 s
+     - 1.12 GB
    * - ``make gate-top-rotsum``
      - passed, both outputs equal to the model, record after 581,756 cycles
        at 1,165,917 ns as in the RTL run of the same job
-     - 66 min
-     - 25 min
-     - 1.45 GB
+     - 45 min
+     - 24 min
+     - 1.54 GB
 
 The RTL run of the same job is row top-red-rotsum with ``+ROTSUM_JOBS=1``
 added to its line. On the same cores and commit it passed with the same
-record, 581,756 cycles at 1,165,917 ns, in 67 s of wall time and 54 s of
-CPU time. It gave the same record on commits 7202818 and 6b9973c, so
-neither the wider workspace limb indices nor the streamed placement move
-this job. The earlier runs at commits 9429f6b and b4464fc recorded 580,797
+record, 581,756 cycles at 1,165,917 ns, in 91 s of wall time and 45 s of
+CPU time. It gave the same record on commits 56967b8, 7202818 and 6b9973c,
+so neither the wider workspace limb indices, the streamed placement nor the
+expander's new address registers move this job. The earlier runs at commits 9429f6b and b4464fc recorded 580,797
 cycles, the count that the RTL run gave on their RTL.
 
 No streamed job runs at gate level yet. The netlists simulate about 385
