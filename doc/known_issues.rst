@@ -272,6 +272,12 @@ Weaknesses
   drawn micro-op. The row top-red-abort_complete aims aborts at every cycle
   from 11 before to 8 after a job's header write, which covers the cycle in
   which the job completes.
+* ``make mutants`` on commit 5cbd112 killed 53 of the 61 mutants, found 7
+  proved equivalent and 1 waived (M12, a lost overlap that no specified
+  figure covers). The proofs of M04 and M47 came after that run of ``make
+  mutants-proofs`` (commit c0c5101) and were run on their own. M04's proof
+  covers the expander at the reduced build's parameters, with its
+  unchanged sub-units as black boxes, and M47's the converter at 8 lanes.
 * Mutant M07's equivalence proof holds for the three parameter sets proved.
   A larger scratchpad would need the proof again.
 * The scratchpad's row fields are 18 bits in the full build, enough for the
