@@ -1494,7 +1494,7 @@ test``, 3 s for ``make elab``, 557 s and 2,016 CPU-seconds for ``make
 coverage`` and 36 s for ``make formal``. That run was stopped in ``make
 mutants``, because M47's proof came after its commit, and ``make mutants``
 on commit 5cbd112, with the same RTL, tests and mutant table, passed in
-567 s. The six steps thus took about 44 minutes and 10,500 CPU-seconds
+567 s. The six steps thus took about 44 minutes and over 10,000 CPU-seconds
 there, over the half hour that CI aims at on eight cores. On two cores the
 run was not repeated. From its CPU-seconds, which grew by about 30% over
 those of commit 054cebb, it should take about 90 minutes, under the

@@ -137,6 +137,12 @@ whole-block layout.
 Weaknesses
 ----------
 
+* CI now takes about 44 minutes on eight cores of the shared machine
+  (``.ci/run`` on commit c0c5101, mutant step on commit 5cbd112), over its
+  aim of half an hour, since the streamed placement's rows joined it. A run
+  on two cores was not repeated. From the CPU-seconds it should take about 90
+  minutes, under the 120-minute limit but over the aim of 80
+  (implementation document, section "Continuous integration").
 * The streamed placement's largest cases run only outside CI. The rotation
   sum, the layer with one keyed call and the layer with a keyed call of every
   kind at N = 2^16 on 32 limbs are make targets (``make stream-rotsum``,
