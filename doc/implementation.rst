@@ -88,15 +88,20 @@ and the NTT unit) shows a miss of several nanoseconds there that is not a
 logic depth. CPU time and peak memory are those of synthesis alone, as its log
 gives them, with two threads on the shared build machine.
 
-Every row was synthesized from the RTL of commit 7202818, the RTL of this
-release, with that commit's constraints and scripts, by the targets of ``make
-synth`` run two at a time on two cores of the shared build machine. They took
-52 minutes of wall time in all. The rows of snk_cmd, snk_pwr and
-snk_spad_bank came out with the same cells and slacks as at their earlier
-commits. The other units' sources, or the package that they all import, have
-changed since. In the full build the package's scratchpad row fields grew
-from 16 to 18 bits, so that they cover the scratchpad at the narrowest lane
-count, and every unit that carries a scratchpad row address was built again.
+The rows of snk_seq, snk_dma, snk_ntt, snk_lanes, snk_auto and snk_bconv were
+synthesized from the RTL of commit d93cdf8, which adds the streamed placement,
+by the targets of ``make synth`` on two cores of the shared build machine that
+test runs and other builds shared. The streamed placement widens every operand
+of a micro-op by a block bit and a region bit, so every unit that takes
+micro-ops was built again. The lanes and the converter were timed on their
+netlists of commit 56967b8 and the mover on that of commit 1eb1b74.
+Synthesis at commit d93cdf8, whose changes lie in the sequencer, gave the
+same netlists byte for byte, and for the automorphism unit the one that was
+timed. The other rows come from commit 7202818, the RTL
+of the last release, with that commit's constraints and scripts, where the
+targets ran two at a time and took 52 minutes of wall time in all. At commit
+d93cdf8 snk_cmd and snk_pwr still synthesize to the cells and estimates of
+their rows. The scratchpad parts were not synthesized again.
 
 The crossbar part's timing step reads the netlist and both of the bank's
 timing models. It ran twice on the netlist of commit 7202818, with the same
@@ -131,27 +136,27 @@ has 18,854 port bits.
      - 9.4
      - 285
    * - snk_seq
-     - 7202818
-     - 326,546
+     - d93cdf8
+     - 381,621
      - 16
-     - 25
-     - 164.9
+     - 36
+     - 120.3
      - -80.0
-     - 854.8
+     - 841.0
      - -80.0
-     - 116
-     - 1,814
+     - 256
+     - 2,065
    * - snk_dma
-     - 7202818
-     - 148,880
+     - d93cdf8
+     - 148,810
      - 0
-     - 12
-     - 218.6
-     - -25.8
-     - 759.2
-     - -29.9
-     - 37
-     - 853
+     - 150
+     - 304.4
+     - -24.7
+     - 739.8
+     - -29.3
+     - 55
+     - 857
    * - snk_spad_bank
      - 7202818
      - 21,202
@@ -197,29 +202,29 @@ has 18,854 port bits.
      - 632
      - 6,856
    * - snk_ntt
-     - 7202818
-     - 655,235
+     - d93cdf8
+     - 655,977
      - 168
-     - 12
-     - -2,686.1
+     - 0
+     - -2,799.6
      - -19.8
-     - 48.9
-     - -40.6
-     - 331
-     - 3,428
+     - 96.5
+     - -42.4
+     - 334
+     - 3,381
    * - snk_lanes
-     - 7202818
-     - 592,990
+     - d93cdf8
+     - 591,700
      - 168
-     - 2
-     - -2,813.6
+     - 11
+     - -2,833.2
      - -20.4
-     - 156.4
+     - 146.7
      - -39.6
-     - 232
-     - 3,079
+     - 317
+     - 2,984
    * - snk_auto
-     - 7202818
+     - d93cdf8
      - 78,157
      - 0
      - 612
@@ -227,19 +232,19 @@ has 18,854 port bits.
      - -46.0
      - 827.2
      - -39.2
-     - 29
-     - 513
+     - 34
+     - 519
    * - snk_bconv
-     - 7202818
-     - 571,804
+     - d93cdf8
+     - 567,456
      - 168
-     - -2
-     - -2,771.7
-     - -27.0
-     - 177.6
-     - -46.8
-     - 297
-     - 2,722
+     - 2
+     - -2,820.2
+     - -19.3
+     - 144.5
+     - -46.7
+     - 296
+     - 2,866
    * - snk_pwr
      - 7202818
      - 490
@@ -252,32 +257,51 @@ has 18,854 port bits.
      - 0.3
      - 80
 
-Every unit and part but the converter meets 450 MHz at the slow corner by the
-estimate, and the crossbar part by its STA too, with 117.7 ps at WC. The
-converter misses by 2 ps. Its latest path is of the same kind as at commit
-85c30ef, where it had 17 ps to spare, and runs from the table coefficient
-``x2_coeff[20]`` to ``g_lane[15].g_follow.u_modmul.s1_hi[53]``. The
-converter's own RTL has not changed since that commit, but synthesis draws the
-cells anew after any change of its input text, here the wider row fields, and
-a latest path can then move by tens of picoseconds either way. The NTT unit
-fell from 79 to 12 ps and the lanes from 31 to 2 ps in the same way. The
-margins of the datapath units are small because synthesis trades any spare
-time for area.
+Every unit and part meets 450 MHz at the slow corner by the estimate, and the
+crossbar part by its STA too, with 117.7 ps at WC. The converter meets it with
+2 ps to spare, against 6 ps at commit 987588e, before the accumulating
+conversion. At commit 7202818 it missed by 2 ps (571,804 cells), on a path
+from the table coefficient ``x2_coeff[20]`` to
+``g_lane[15].g_follow.u_modmul.s1_hi[53]``. That path was of the same kind as
+at commit 85c30ef, where it had 17 ps to spare. The converter's own RTL had not
+changed in between, but synthesis draws the cells anew after any change of its
+input text, here the wider row fields, and a latest path can then move by tens
+of picoseconds either way. The NTT unit fell from 79 to 12 ps and the lanes
+from 31 to 2 ps in the same way. At commit d93cdf8 the lanes have 11 ps to
+spare and the NTT unit 0 ps. The NTT unit's RTL has not changed since, but its
+micro-op port is wider. The margins of the datapath units are small because
+synthesis trades any spare time for area.
 
-A build of the converter for speed (``SYNTH_GOAL=speed`` on its target) meets
-the clock easily, at a period of 1,377 ps, but takes 858,574 cells and 27%
-more area (128,114 against 100,893), for a miss of 0.1% that lies well inside
-the 3% by which synthesis says a layout parts from its estimate. It is not
-kept. Synthesis at a higher effort kept its default netlist, byte for byte,
-and the best of four builds from other seeds still missed by under 1 ps.
+At commit 7202818 a build of the converter for speed (``SYNTH_GOAL=speed`` on
+its target) met the clock easily, at a period of 1,377 ps, but took 858,574
+cells and 27% more area (128,114 against 100,893). Synthesis at a higher
+effort kept its default netlist, byte for byte, and the best of four builds
+from other seeds still missed by under 1 ps. Neither was kept, and the RTL was
+changed instead, as described below.
 
-The sequencer came to 326,546 cells with 25 ps to spare, on a path in the
-expander from the layer setup (``u_expand.u_setup.cfg[327]``) to
-``u_expand.u_ks.weight_limb_offset[36]``. The mover drives its write data,
-strobes, last and read ready from registers now, so the path to
-``m_axi_wdata`` that left it 3 ps at commit 496593c is gone. Its latest path
-runs from the unpacker's fill count (``u_unpack.fill[11]``) to the output
-``pwr.mem_active``, with 12 ps to spare.
+The sequencer came to 381,621 cells with 36 ps to spare, on a path in the
+streamed key-switch expander from the group's first rotation
+(``u_expand.u_ks_stream.group_first[0]``) through its product with the weight
+stride to ``u_expand.u_ks_stream.group_weight_base[39]``. As merged, at commit
+56967b8 (380,912 cells), the streamed placement missed by 186 ps, on a path
+from ``group_first`` through the limb product of a workspace address and a
+40-bit add into the emit register (``u_expand.s1_emit_uop[39]``, the top bit of
+``mem_addr``). Three changes brought it in, and none of them moves a micro-op
+or a cycle. The stream builder gives a workspace or output address as a base
+and a limb offset, which the emit stage adds on its way into the FIFO (commit
+a64be6c). The rotation's weight address and the next position's limb offsets
+are registered a cycle ahead of the states that read them (commits f73bc72
+and 1eb1b74), which left a miss of 23 ps from the rotation through its
+product with the weight stride. The rotation's weight offset now steps with
+the rotation instead (commit d93cdf8). At commit 7202818 the sequencer had 25
+ps to spare, on a path from the layer setup to
+``u_expand.u_ks.weight_limb_offset[36]``.
+
+The mover drives its write data, strobes, last and read ready from registers
+now, so the path to ``m_axi_wdata`` that left it 3 ps at commit 496593c is
+gone. Its latest path runs from ``rst_n`` to the output ``pwr.mem_active``,
+with 150 ps to spare. At commit 7202818 it started at the unpacker's fill count
+(``u_unpack.fill[11]``) and had 12 ps to spare.
 
 Earlier, at commit e65341b, the NTT unit missed by 163 ps, the lanes by 245 ps
 and the converter by 186 ps. The multiplier's final subtractions and the
@@ -285,29 +309,69 @@ converter's p - t sum have since been split at bit 18, so that no carry chain
 after the quotient estimate is longer than about 20 bits, and the NTT unit
 registers its decoded pass and rebalances the butterfly stages.
 
-The latest paths of the three large datapath units start at a register whose
-value every lane shares (mu in the NTT unit, the prime q in the lanes, or the
-converter's table coefficient). Synthesis merges the per-lane copies of such a
-register into one, so the path crosses a buffer tree to all 64 lanes (32
-butterflies in the NTT unit) before it enters a multiplier.
+The latest paths of the NTT unit and the lanes start at a register whose
+value every lane shares (mu in both, where at commit 7202818 the lanes' path
+started at the prime q).
+Synthesis merges the per-lane copies of such a register into one, because they
+always hold equal values, so the path crosses a buffer tree to all 64 lanes (32
+butterflies in the NTT unit) before it enters a multiplier. The converter's
+latest path at commit 7202818 was of this kind too, from its table
+coefficient.
 
-.. list-table:: Latest paths by the estimate, ``make synth`` on commit 7202818
+The converter therefore registers the coefficient, the prime and mu once per
+group of eight lanes (``x2_coeff``, ``x2_modulus`` and ``x2_mu`` in
+``snk_bconv``), and each group's multipliers read only their own copies. Plain
+copies would be merged again, so while the stage holds no valid row each copy
+loads bits of its own group's source row instead. The copies then differ in
+those cycles, whose products are never accumulated, and synthesis keeps them
+apart. The register record of synthesis lists all 872 bits of the 24 copies as
+kept, and the netlist holds a flip-flop for each. The pipeline registers of q
+and mu inside the multipliers now merge only within a group. The change costs
+no cycle. The rows unit-bconv, unit-bconv-l64, top-rotsum, top-red-rotsum and
+top-keystream print the same logs, cycle counts included, at commit 987588e as
+at commit 07fe616, whose RTL is that of 7202818.
+
+The same kind of copy would serve the lanes, from ``s3_q`` and ``s3_mu`` in
+``snk_lanes_datapath``, whose ``s3_valid`` marks the idle cycles. It would
+serve the NTT unit too, from each butterfly's ``q_local`` and ``mu_local``,
+but with more care. A butterfly reads them as its operands arrive and again in
+each of its two multipliers, 8 cycles apart, so a copy may load its idle bits
+only where none of these reads is valid, and that must be known a cycle ahead.
+Those two units are left as they are for now.
+
+With the copies, the converter's latest path lies inside one group of eight
+lanes. At commit 987588e it ran from a multiplier's ``s2_mu`` into its
+quotient product, and at commit d93cdf8 it runs from the coefficient copy of
+group 7 (``x2_coeff[7]``) into the first product of lane 59, one of that
+group's lanes.
+
+.. list-table:: Latest paths by the estimate, ``make synth``
    :header-rows: 1
 
    * - Unit
+     - Commit
      - Latest path
      - Estimate (ps)
    * - snk_ntt
+     - d93cdf8
      - ``g_butterfly[0].u_butterfly.u_base_mul.s2_mu[1]`` to
-       ``g_butterfly[27].u_butterfly.u_lane_mul.s3_lo[54]``
-     - 12
+       ``g_butterfly[9].u_butterfly.u_lane_mul.s3_lo[55]``
+     - 0
    * - snk_lanes
-     - ``u_datapath.g_lane[0].g_lead.u_modmul.s4_q[2]`` to
-       ``u_datapath.g_lane[33].g_follow.u_modmul.s5_lo[37]``
-     - 2
+     - d93cdf8
+     - ``u_datapath.g_lane[0].g_lead.u_modmul.s2_mu[1]`` to
+       ``u_datapath.g_lane[31].g_follow.u_modmul.s3_lo[55]``
+     - 11
    * - snk_bconv
-     - ``x2_coeff[20]`` to ``g_lane[15].g_follow.u_modmul.s1_hi[53]``
-     - -2
+     - d93cdf8
+     - ``x2_coeff[7][2]`` to
+       ``g_lane[59].g_follow.u_modmul.s1_lo[53]``
+     - 2
+   * - snk_seq
+     - d93cdf8
+     - ``u_expand.u_ks_stream.group_first[0]`` to
+       ``u_expand.u_ks_stream.group_weight_base[39]``
+     - 36
 
 Full-build scratchpad in parts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -527,15 +591,30 @@ fields narrowed from 16 to 15 bits, which changed every unit that carries a
 scratchpad row. The mover also came to drive its write data, strobes, last and
 read ready from registers, and the scratchpad's arbiter to rotate modulo its
 port count. Every unit but snk_cmd and snk_pwr was therefore laid out again
-from commit 6b9973c. The expander was laid out once more from commit 7202818,
-after its workspace limb indices were widened to 13 bits. At that commit
-every other unit, and snk_seq with both halves as black boxes, synthesizes to
-the same netlist as at 6b9973c, byte for byte. The snk_cmd row was laid out from commit 496593c and the
+from commit 6b9973c. The snk_cmd row was laid out from commit 496593c and the
 snk_pwr row from the RTL of commit ee6722a. The command unit's RTL has changed
 since only in where its record offsets are named and how one failure signal is
 written, and synthesis of both units at commit 6b9973c gives the same
 netlists, byte for byte, as at release 1.0 (commit ecdf796), whose rows they
 are.
+
+The streamed placement (commit 56967b8) widened the scoreboard's regions from
+6 to 7 bits and gave every micro-op operand a block bit, so the issue port of
+each execution unit grew by 12 bits. It also added the streamed key-switch
+modules to the expander, the accumulating conversion to the converter and
+block reads to the lanes. The sequencer's two halves, the mover, the NTT unit,
+the lanes and the converter were therefore laid out again from commit 56967b8.
+At that commit snk_cmd, snk_spad, snk_auto and snk_pwr synthesize to the same
+netlists, byte for byte, as at commit c4f653f, so they keep their rows. The
+automorphism unit takes no micro-op port.
+
+The expander was laid out once more from commit ad250c0. Its streamed key
+switch now registers the rotation's weight address and the next limb offsets
+a cycle ahead, and leaves the last add of a workspace or output address to
+the emit stage. At that commit every other unit, the dispatcher and snk_seq
+with both halves as black boxes synthesize to the same netlists, byte for
+byte, as at commit 56967b8. The netlist of the whole sequencer, which
+``make gate`` simulates, changes with its expander.
 
 .. list-table:: Reduced build after routing (ps)
    :header-rows: 1
@@ -561,32 +640,32 @@ are.
      - 0
      - proved
    * - snk_seq_expand
-     - 49,752
-     - 153,644
-     - 32.7
-     - 80.6
-     - 683.0
-     - 30.0
+     - 67,342
+     - 202,545
+     - 24.3
+     - 96.6
+     - 705.6
+     - 32.4
      - 0
      - 0
      - proved from reset
    * - snk_seq_dispatch
-     - 255,200
-     - 878,771
-     - 387.4
-     - 57.8
-     - 607.0
-     - 29.1
+     - 290,471
+     - 979,223
+     - 278.1
+     - 53.4
+     - 600.9
+     - 16.7
      - 0
      - 0
      - proved from reset
    * - snk_dma
-     - 93,043
-     - 314,285
-     - 170.8
-     - 76.1
-     - 654.6
-     - 24.1
+     - 93,385
+     - 314,292
+     - 97.3
+     - 67.9
+     - 625.2
+     - 29.8
      - 0
      - 0
      - proved, two clocks
@@ -601,22 +680,22 @@ are.
      - 0
      - proved
    * - snk_ntt
-     - 111,343
-     - 346,893
-     - 113.2
-     - 53.2
-     - 655.9
-     - 24.8
+     - 111,877
+     - 344,545
+     - 149.0
+     - 56.8
+     - 751.5
+     - 23.1
      - 0
      - 0
      - proved
    * - snk_lanes
-     - 78,303
-     - 252,268
-     - 133.4
-     - 86.7
-     - 748.1
-     - 24.9
+     - 78,398
+     - 253,156
+     - 102.3
+     - 79.6
+     - 748.0
+     - 21.9
      - 0
      - 0
      - proved
@@ -631,12 +710,12 @@ are.
      - 0
      - proved
    * - snk_bconv
-     - 91,902
-     - 293,603
-     - 72.3
-     - 107.9
-     - 740.7
-     - 29.9
+     - 92,749
+     - 294,433
+     - 63.7
+     - 91.5
+     - 725.7
+     - 31.5
      - 0
      - 0
      - proved
@@ -656,18 +735,26 @@ cells. Every unit reached GDS with every net routed and no
 violation in the router's DRC report, each at its first attempt with the
 settings of ``syn/config.mk``.
 
-The layouts of commit 6b9973c ran on four cores of the shared 8-core build
-machine, beside other jobs, under a load of about 10 to 17. Two layouts ran at
-a time, each with two cores (``PNR_CORES=2``), and each proof had four
-threads. The dispatcher's proof ran beside the NTT unit's layout and proof.
 The Makefile writes these figures to ``time.txt`` (the flow up to GDS) and
 ``eq_time.txt`` (the proof alone) in the unit's layout folder. CPU time is
 user and system time together, and memory is the peak resident size of the
-largest single process. The snk_cmd and snk_pwr rows keep the figures of their
-own layouts. The command unit then had two cores and a proof with four
-threads, beside other layouts under a load of about 17, and the power
-controller had one core. The expander's layout of commit 7202818 had two
-cores shared with other runs and a proof with two threads.
+largest single process. The layouts of commit 56967b8 shared two cores of the
+8-core build machine with each other, with the gate-level runs and with other
+jobs, under a load of about 18 to 50. Up to four layouts ran at a time, each
+with ``PNR_CORES=2``, and each proof had two threads. Their wall times are
+therefore several times their CPU times, and the CPU times are the better
+guide to the cost of a layout. The expander's layout of commit ad250c0 had
+the same two cores with ``PNR_CORES=2`` and a proof with two threads, beside
+the synthesis of the other units and the gate-level runs, under a load of
+about 12 to 20.
+
+The snk_spad and snk_auto rows keep the figures of their layouts of commit
+6b9973c. Those ran on four cores of the build machine under a load of about
+10 to 17, two layouts at a time, each with two cores and a proof with four
+threads. The snk_cmd and snk_pwr rows keep the figures of their own layouts.
+The command unit then had two cores and a proof with four threads, beside
+other layouts under a load of about 17, and the power controller had one
+core.
 
 .. list-table:: Run time and memory of each layout and proof
    :header-rows: 1
@@ -689,29 +776,29 @@ cores shared with other runs and a proof with two threads.
      - 36
      - 0.9
    * - snk_seq_expand
-     - 7202818
-     - 823
-     - 353
-     - 1.1
-     - 436
-     - 165
-     - 1.3
+     - ad250c0
+     - 1,995
+     - 480
+     - 1.4
+     - 426
+     - 264
+     - 1.6
    * - snk_seq_dispatch
-     - 6b9973c
-     - 1,499
-     - 2,089
-     - 5.5
-     - 1,034
-     - 1,848
-     - 6.4
+     - 56967b8
+     - 5,920
+     - 2,278
+     - 6.2
+     - 2,119
+     - 2,427
+     - 7.2
    * - snk_dma
-     - 6b9973c
-     - 463
-     - 658
+     - 56967b8
+     - 1,322
+     - 612
      - 2.1
-     - 79
-     - 118
-     - 2.1
+     - 189
+     - 109
+     - 1.9
    * - snk_spad
      - 6b9973c
      - 1,434
@@ -721,21 +808,21 @@ cores shared with other runs and a proof with two threads.
      - 73
      - 1.5
    * - snk_ntt
-     - 6b9973c
-     - 868
-     - 831
+     - 56967b8
+     - 2,026
+     - 860
      - 2.3
-     - 153
-     - 253
-     - 2.4
+     - 413
+     - 260
+     - 2.3
    * - snk_lanes
-     - 6b9973c
-     - 487
-     - 648
+     - 56967b8
+     - 2,213
+     - 644
      - 1.8
-     - 72
-     - 112
-     - 1.7
+     - 247
+     - 105
+     - 1.6
    * - snk_auto
      - 6b9973c
      - 71
@@ -745,13 +832,13 @@ cores shared with other runs and a proof with two threads.
      - 8
      - 0.2
    * - snk_bconv
-     - 6b9973c
-     - 489
-     - 756
+     - 56967b8
+     - 2,910
+     - 722
      - 2.0
-     - 84
-     - 135
-     - 1.9
+     - 304
+     - 116
+     - 1.7
    * - snk_pwr
      - ee6722a
      - 204
@@ -785,23 +872,26 @@ setup limited it. The second layout, with the scratchpad's own macro
 placement, left 330 router violations where the strips of two banks
 touched. The third, with the strips spaced, is the placement still in use.
 
-The NTT unit's worst setup path at WC lies inside a butterfly's multiplier,
-from ``g_butterfly[1].u_butterfly.pre_factor[18]`` to
+The NTT unit's worst setup path at WC now runs from its micro-op input
+(``uop.issue[281]``) to the read row register ``rd_row_b[14]``. At commit
+6b9973c it lay inside a butterfly's multiplier, from
+``g_butterfly[1].u_butterfly.pre_factor[18]`` to
 ``g_butterfly[1].u_butterfly.u_lane_mul.s1_hi[53]``.
 
 The sequencer is laid out and proved as its two halves, snk_seq_expand and
 snk_seq_dispatch, each as a unit of its own from the same ``syn/config.mk``
 and SDC, because the proof of the whole sequencer gave no answer within
 budgets of 24, 45 and 19 minutes, the last two while it was still reading the
-two designs. At commit 7202818 the expander synthesizes to 49,752 cells with
-8,925 registers and the dispatcher to 255,200 cells with 66,113 registers.
+two designs. At commit ad250c0 the expander synthesizes to 67,342 cells with
+10,253 registers and the dispatcher to 290,471 cells with 70,849 registers.
 snk_seq adds no logic
 between them. Its RTL instantiates the two and joins them through
 ``snk_seq_if``, which holds signals and modports alone. ``make pnr``
 checks this on a netlist too. It synthesizes snk_seq with both halves as black
 boxes and fails unless the netlist holds the two instances and nothing else,
 with no cell and no assignment (``$(BUILD)/syn/reduced/snk_seq_wiring``). At
-commit 7202818 it holds the two instances and the 481 nets between them.
+commit ad250c0 it holds the two instances and the 493 nets between them,
+in the same netlist as at commit 56967b8.
 
 Synthesis re-encodes the halves' state machines, so both proofs start the two
 designs from two cycles of reset (``UNIT_RESET_snk_seq_expand`` and
@@ -836,42 +926,49 @@ half assumes at its input.
      - Through slack
      - Input slack
      - Joined slack
-   * - ``idle``, dispatcher to expander (worst)
-     - 387.4
+   * - ``idle``, dispatcher to expander
+     - 340.5
      -
-     - 539.4
-     - 88.0
-   * - ``prime_we``, expander to dispatcher
-     - 636.5
+     - 702.1
+     - 203.8
+   * - ``prime_we``, expander to dispatcher (worst)
+     - 626.0
      -
-     - 443.3
-     - 241.0
+     - 387.8
+     - 175.0
    * - ``flush`` to ``uop_ready``, expander to dispatcher and back
-     - 374.5
-     - 529.3
-     - 1,200.2
-     - 426.4
+     - 567.4
+     - 461.5
+     - 1,104.0
+     - 455.3
 
-The figures are those of commit 7202818. The dispatcher's ``idle`` comes
-from its units' busy flags (``ntt_uop.busy`` on the worst path), and the
-expander takes it into its layer walker (``u_layer.kernel_out_addr``). At
-commit 6b9973c that input had 841.5 ps of slack and the join 390.1 ps.
-Synthesis of the widened expander rebuilt the logic from ``idle`` into
-``kernel_out_addr`` with two more gate levels, and the layout added four hold
-buffers on it, so the join keeps 88.0 ps, the least margin between the halves
-so far. The path to the dispatcher's
-``prime_we`` input starts at the context read port (``rd.rsp_valid``), an
-input of snk_seq, and ends in the scoreboard (``u_scoreboard.queue_count``).
-Its sum keeps the SDC's budget at that port, as a layout of the whole unit
-would. The expander's worst output is a bit of ``uop`` from its FIFO's read
-pointer. The join
-covers 453 crossings with a timed path, the path back through the dispatcher
-included. The other 29 bits are bits of ``uop`` tied to constants.
+The figures are those of commit ad250c0. The dispatcher's side comes from
+its layout of commit 56967b8, whose netlist is the same. The worst path
+now runs to the dispatcher's ``prime_we`` input. It starts at the context
+read port (``rd.rsp_valid``), an input of snk_seq, and ends in the
+scoreboard (``u_scoreboard.queue_count``). Its sum keeps the SDC's budget at
+that port, as a layout of the whole unit would. The dispatcher's ``idle``
+comes from its units' busy flags (``lanes_uop.busy`` on the worst path), and
+the expander takes it into its layer walker (``u_layer.group``). That path
+joined with 157.2 ps at commit 56967b8, through the walker's
+``group_mask_addr``, and with 88.0 ps at commit 7202818, through its
+``kernel_out_addr``. The expander's worst output is a bit of ``prime_data``,
+which it passes on from the context read data (``rd.rsp_data``). At commit
+56967b8 it was a bit of ``uop`` from its FIFO's read pointer. The join covers
+458 crossings with a timed path, the path back through the dispatcher
+included. The other 36 bits are bits of ``uop`` tied to constants.
 
-The dispatcher grows from 255,200 cells to 878,771 instances. The resizer
-inserted 221,394 hold buffers, all but 981 of them in the two repairs after
+The dispatcher grows from 290,471 cells to 979,223 instances. The resizer
+inserted 243,138 hold buffers, all but 1,118 of them in the two repairs after
 clock tree synthesis, and the clock tree and the fill and tap cells make up
-the rest.
+the rest. At commit ad250c0 the expander's synthesis estimate misses the
+clock by 20 ps, on a path from the setup's configuration register
+(``u_setup.cfg``) to the streamed key switch's key address
+(``u_ks_stream.key_addr``). Its layout meets setup at WC with 24.3 ps to
+spare, from the context read data (``rd.rsp_data``) to the setup's
+``levels_addr``. At commit 56967b8 the estimate missed by 110 ps, into the
+output address of the overlap scan (``u_overlap.address``), and the layout
+met setup at WC with 24.0 ps to spare.
 
 The mover has a second clock port, ``clk_dp``, its gated datapath clock. The
 SDC defines it as a clock of the same period when the port exists, and the
@@ -967,9 +1064,9 @@ random traffic can reach. The sequencer, for example, never issues a
 micro-op there.
 
 Every run prints the checked outputs that it never drove high. The table
-lists them for the runs on commits 7202818 and 6b9973c, and the earlier runs
-at commits b4464fc and 9429f6b gave the same lists. Note that ``qaccept_n`` is active
-low.
+lists them for the runs on commits ad250c0, 56967b8, 7202818 and 6b9973c,
+and the earlier runs at commits b4464fc and 9429f6b gave the same lists. Note that
+``qaccept_n`` is active low.
 
 .. list-table:: Checked control outputs never driven high
    :header-rows: 1
@@ -1034,18 +1131,17 @@ low.
 Results
 ~~~~~~~
 
-``make gate`` passes on commit 7202818, whose RTL is that of the widened
-workspace limb indices. With the netlists already built it ran on two cores
-of the shared build machine, which other long runs also used, in 1,841 s of
-wall time and 1,367 s of CPU time. It also passed on commit 6b9973c, whose
-netlists differ only in the sequencer, in 2,784 s of wall time and 2,400 s
-of CPU time with the synthesis of the nine units on one shared core. That
-synthesis took 370 s of CPU time with a peak of 1.9 GB (the sequencer).
+``make gate`` passes on commit ad250c0, where only the sequencer's netlist
+differs from that of commit 56967b8, through its expander. It ran on two
+cores of the shared build machine beside the expander's layout of the same
+commit and other jobs, under a load of about 12 to 20, so its wall times are
+about twice its CPU times. The synthesis of the nine units for it took 347 s
+of CPU time with a peak of 1.8 GB (the sequencer). The earlier runs at
+commits 56967b8, 7202818, 6b9973c, b4464fc and 9429f6b also passed.
 
 CPU time in the table is user and system time together, and memory is the
 simulator's peak resident size. The figures of ``make gate-xstart`` are sums
-over its nine runs, and its peak is the largest of them (the sequencer). Wall
-time exceeds CPU time where the core was shared.
+over its nine runs, and its peak is the largest of them (the sequencer).
 
 .. list-table::
    :header-rows: 1
@@ -1058,31 +1154,38 @@ time exceeds CPU time where the core was shared.
      - Peak memory
    * - ``make gate-xstart``
      - passed, all nine units
-     - 113 s
-     - 45 s
-     - 0.59 GB
+     - 203 s
+     - 43 s
+     - 0.66 GB
    * - ``make gate-top-regs``
      - passed
-     - 44 s
-     - 12 s
-     - 1.06 GB
+     - 91 s
+     - 13 s
+     - 1.12 GB
    * - ``make gate-top-rotsum``
      - passed, both outputs equal to the model, record after 581,756 cycles
        at 1,165,917 ns as in the RTL run of the same job
-     - 28 min
-     - 22 min
-     - 1.45 GB
+     - 45 min
+     - 24 min
+     - 1.54 GB
 
 The RTL run of the same job is row top-red-rotsum with ``+ROTSUM_JOBS=1``
 added to its line. On the same cores and commit it passed with the same
-record, 581,756 cycles at 1,165,917 ns, in 103 s of wall time, 52 s of CPU
-time and 0.41 GB. It gives the same record on commit 6b9973c, so the wider
-indices do not move this job. The register test's CPU time was 38 s in the
-run on commit 6b9973c, and the cause of the difference was not looked for.
+record, 581,756 cycles at 1,165,917 ns, in 91 s of wall time and 45 s of
+CPU time. It gave the same record on commits 56967b8, 7202818 and 6b9973c,
+so neither the wider workspace limb indices, the streamed placement nor the
+expander's new address registers move this job. The earlier runs at commits 9429f6b and b4464fc recorded 580,797
+cycles, the count that the RTL run gave on their RTL.
 
-The earlier runs at commits 9429f6b and b4464fc also passed. Their record
-came after 580,797 cycles, the count that the RTL run gave on their RTL. The
-RTL has changed since.
+No streamed job runs at gate level yet. The netlists simulate about 385
+cycles per CPU second, from the rotation sum above. The shortest first job
+of a streamed rotation sum at N = 2^12 beyond the spilled placement's limb
+count, in test stream_unkeyed (32 limbs, two rotations by 0 and a rescale),
+takes 920,171 cycles in the RTL, so it would need about 40 minutes of CPU
+time alone. The first job of test all_limbs with the streamed rule takes
+about 7.6 M cycles, or about five and a half hours. The second job of
+stream_unkeyed (510,342 cycles, about 22 minutes) is the one that comes
+closest, but the test has no plusarg to run it alone.
 
 Scratchpad proof
 ----------------
@@ -1221,6 +1324,63 @@ step given.
      - ready bound, step 17
      - a_ready_after_pop
 
+Checks of the streamed placement
+--------------------------------
+
+The streamed placement added the streamed key switch (``snk_ks_stream`` and
+``snk_ks_stream_uop``) and the overlap scan (``snk_seq_overlap``), and it
+changed the plan, the expander, the layer walker, the rescale, the
+dispatcher, the lanes and the base converter. We ran the static checks,
+the proofs, coverage and mutants on it as follows, on two cores of the
+shared build machine at a load of 20 to 50. The design's RTL is the same at
+every commit named, and only the expander checker gained a check (commit
+65291ba). ``make test`` was not run as a whole.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Target
+     - Commit
+     - Result
+   * - ``make lint``
+     - 56967b8
+     - Clean on both builds, again on commit 2961474. The nine new waivers
+       in ``rtl/lint/waivers.vlt`` are the regions and pools of the streamed
+       placement that the expander names but does not emit yet, under one
+       comment that says so.
+   * - ``make elab``
+     - 56967b8
+     - Both builds pass. The warnings and notes are the same, by file and
+       kind, as on the last commit before the streamed placement (c4f653f).
+       None is in a new module.
+   * - ``make formal``
+     - 56967b8
+     - Every task passes, in 520 s of wall time. Of the proofs, lanes_progress
+       and lanes_row_queue take units that changed. The lanes harness issues
+       micro-ops without block operands, so the block read of operand b,
+       which changes only the row index, is checked by unit-lanes alone. The
+       scoreboard proof covers the scoreboard, which did not change, at 4
+       regions, and the dispatcher's 128 regions are only simulated.
+   * - ``make coverage``
+     - 8883714
+     - 5,520 of 5,549 lines (99.5%), 1,798 of 1,828 branches (98.4%) and
+       63 of 63 cover points, over every Verilator row but
+       top-red-vl-all_limbs, in 5,730 s of wall time and 2,116 CPU-seconds
+       on two cores. The new files reach 98.8% to 100% of their lines. The
+       rows unit-expand-stream-vl and unit-bconv-vl were added to CI for it
+       (53 and 1 CPU-seconds, with builds of 64 and 60), and the unreached
+       points are listed with their reasons in the test documentation.
+   * - Mutants
+     - 729edca
+     - M44 to M63, drawn from the changed lines: 17 killed, M55 proved
+       equivalent with eqy, and M47 and M59 open survivors that we expect
+       to be equivalent but could not prove, so ``make mutants`` fails on
+       them. One kill needed a new check in the expander checker (M57) and
+       one a top-level row (M61). The older rows of the changed units were run
+       again on commit 10d72d9, all killed or proved as before, except M04,
+       M07 and M12, which were not run.
+
 Continuous integration
 ----------------------
 
@@ -1323,3 +1483,19 @@ elab``, 384 s and 1,562 CPU-seconds for ``make coverage``, 32 s for ``make
 formal`` and 97 s and 516 CPU-seconds for ``make mutants``, 8,640
 CPU-seconds in all. The test runner's limit was 900 CPU-seconds a run in
 both runs.
+
+The streamed placement added rows to CI: the reduced build's streamed rows,
+a streamed seed of the random test, a 1x1 layer on every limb in
+top-red-all_limbs, top-stream_2p16 on the full build, two Verilator rows for
+coverage, and twenty mutants. In the run of ``.ci/run`` on commit c0c5101,
+on all eight cores of the shared machine at a load of about 15 to 25, the
+steps took 16 s for ``make lint``, 1,439 s and 7,865 CPU-seconds for ``make
+test``, 3 s for ``make elab``, 557 s and 2,016 CPU-seconds for ``make
+coverage`` and 36 s for ``make formal``. That run was stopped in ``make
+mutants``, because M47's proof came after its commit, and ``make mutants``
+on commit 5cbd112, with the same RTL, tests and mutant table, passed in
+567 s. The six steps thus took about 44 minutes and over 10,000 CPU-seconds
+there, over the half hour that CI aims at on eight cores. On two cores the
+run was not repeated. From its CPU-seconds, which grew by about 30% over
+those of commit 054cebb, it should take about 90 minutes, under the
+limit of 120 but over the aim of 80.

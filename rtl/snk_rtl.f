@@ -31,6 +31,8 @@ rtl/snk_dma_store.sv
 rtl/snk_dma_unpack.sv
 rtl/snk_dma_wr.sv
 rtl/snk_ks.sv
+rtl/snk_ks_stream_uop.sv
+rtl/snk_ks_stream.sv
 rtl/snk_ks_rot.sv
 rtl/snk_ks_uop.sv
 rtl/snk_lanes.sv
@@ -53,6 +55,7 @@ rtl/snk_seq_expand_setup.sv
 rtl/snk_seq_layer.sv
 rtl/snk_seq_layer_add.sv
 rtl/snk_seq_plan.sv
+rtl/snk_seq_overlap.sv
 rtl/snk_seq_scoreboard.sv
 rtl/snk_spad.sv
 rtl/snk_spad_arb.sv

@@ -95,6 +95,7 @@ module snk_seq_expand
   logic                     expect_valid;
   logic       [GaloisW-1:0] expect_galois;
   logic      [AxiAddrW-1:0] layer_ws_used;
+  logic                     plan_stream;
 
   assign walk_start = (state == ExSetup) && setup_done && setup_error == ERR_NONE &&
       !stop_pending && layer;
@@ -114,6 +115,7 @@ module snk_seq_expand
       .error          (walk_error),
       .ws_used        (layer_ws_used),
       .advance        (walk_advance),
+      .call_streamed  (plan_stream),
       .kind           (call_kind),
       .call           (call),
       .kernel_call    (kernel_call),
@@ -167,6 +169,23 @@ module snk_seq_expand
   logic                plan_fits;
   logic                plan_spill;
   logic                plan_spill_out;
+  logic [  CountW-1:0] plan_group_size;
+  logic [  CountW-1:0] plan_groups;
+  logic [  CountW-1:0] plan_down_targets;
+  logic                plan_second_buffer;
+  logic                plan_copy_input;
+  logic [ WsLimbW-1:0] stream_limbs;
+  logic [ WsLimbW-1:0] acc_offset;
+  logic [ WsLimbW-1:0] out_offset;
+  logic [ WsLimbW-1:0] digit_offset;
+  logic [ WsLimbW-1:0] copy_offset;
+  logic [AxiAddrW-1:0] ws_acc_addr;
+  logic [AxiAddrW-1:0] ws_digit_addr;
+  logic [AxiAddrW-1:0] ws_copy_addr;
+  logic [AxiAddrW-1:0] stream_bytes;
+  logic                overlap_done;
+  logic                input_meets;
+  logic                input_meets_elsewhere;
   logic [        15:0] out_limbs;
   logic [AxiAddrW-1:0] out_spill_addr;
   logic                plan_ok;
@@ -196,6 +215,10 @@ module snk_seq_expand
       spill_addr <= '0;
       out_limbs <= '0;
       out_spill_addr <= '0;
+      stream_bytes <= '0;
+      ws_acc_addr <= '0;
+      ws_digit_addr <= '0;
+      ws_copy_addr <= '0;
     end else begin
       if (plan_start) begin
         packed_tables <= cfg.tables_small;
@@ -204,13 +227,19 @@ module snk_seq_expand
         spill_addr <= desc[DescWsAddr+:AxiAddrW] + ws_base;
         out_limbs <= (16'(cfg.outputs) * 16'(cfg.num_q)) << 1;
       end
-      out_spill_addr <= spill_limb_addr(spill_addr, cfg.log_n, WsLimbW'(spill_limbs));
+      out_spill_addr <= spill_limb_addr(spill_addr, cfg.log_n, plan_stream ? out_offset :
+          WsLimbW'(spill_limbs));
+      ws_acc_addr <= spill_limb_addr(spill_addr, cfg.log_n, acc_offset);
+      ws_digit_addr <= spill_limb_addr(spill_addr, cfg.log_n, digit_offset);
+      ws_copy_addr <= spill_limb_addr(spill_addr, cfg.log_n, copy_offset);
       spill_bytes <= ((AxiAddrW'(spill_limbs) + (plan_spill_out ? AxiAddrW'(out_limbs) : '0)) *
           AxiAddrW'(9)) << (cfg.log_n - 1'b1);
+      stream_bytes <= (AxiAddrW'(stream_limbs) * AxiAddrW'(9)) << (cfg.log_n - 1'b1);
     end
   end
 
-  assign plan_ok = plan_fits && !(plan_spill && spill_bytes > ws_room);
+  assign plan_ok = plan_fits && !(plan_spill && spill_bytes > ws_room) &&
+      !(plan_stream && stream_bytes > ws_room);
 
   always_comb begin
     run_cfg = cfg;
@@ -218,8 +247,21 @@ module snk_seq_expand
         cfg.log_slot_rows;
     run_cfg.spill = plan_spill;
     run_cfg.spill_addr = spill_addr;
-    run_cfg.spill_out = plan_spill_out;
+    // Streamed outputs that wait for the rescale are in the workspace
+    run_cfg.spill_out = plan_spill_out || (plan_stream && cfg.rescale);
     run_cfg.out_spill_addr = out_spill_addr;
+    run_cfg.stream = plan_stream;
+    if (plan_stream) begin
+      run_cfg.ws_out = cfg.ws_out_streamed;
+    end
+    run_cfg.group_size = plan_group_size;
+    run_cfg.groups = plan_groups;
+    run_cfg.down_targets = plan_down_targets;
+    run_cfg.second_buffer = plan_second_buffer;
+    run_cfg.copy_input = plan_copy_input;
+    run_cfg.ws_acc_addr = ws_acc_addr;
+    run_cfg.ws_digit_addr = ws_digit_addr;
+    run_cfg.ws_copy_addr = ws_copy_addr;
   end
 
   snk_seq_plan #(
@@ -242,12 +284,41 @@ module snk_seq_expand
       .ring_set_slots(cfg.ring_set_slots),
       .rescale       (cfg.rescale),
       .packed_tables (packed_tables),
+      .keyed         (cfg.has_keyed),
       .allow_spill   (cfg.has_keyed && cfg.num_special != '0),
+      .overlap_done  (overlap_done),
+      .input_meets   (input_meets),
+      .input_meets_elsewhere(input_meets_elsewhere),
       .done          (plan_done),
       .fits          (plan_fits),
       .spill         (plan_spill),
       .spill_out     (plan_spill_out),
+      .stream        (plan_stream),
+      .group_size    (plan_group_size),
+      .groups        (plan_groups),
+      .down_targets  (plan_down_targets),
+      .second_buffer (plan_second_buffer),
+      .copy_input    (plan_copy_input),
+      .stream_limbs  (stream_limbs),
+      .acc_offset    (acc_offset),
+      .out_offset    (out_offset),
+      .digit_offset  (digit_offset),
+      .copy_offset   (copy_offset),
       .base_row      (base_row)
+  );
+
+  snk_seq_overlap u_overlap (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (plan_start),
+      .in_addr        (cfg.ct_in_addr),
+      .out_addr       (cfg.ct_out_addr),
+      .out_stride     (cfg.out_stride),
+      .poly_bytes     (cfg.out_poly_bytes),
+      .outputs        (cfg.outputs),
+      .done           (overlap_done),
+      .meets          (input_meets),
+      .meets_elsewhere(input_meets_elsewhere)
   );
 
   // Sub-expanders
@@ -258,6 +329,18 @@ module snk_seq_expand
   emit_t ks_emit;
   logic ks_dir_read;
   logic [DirIdxW-1:0] ks_dir_idx;
+  logic loop_start;
+  logic loop_done;
+  logic loop_valid;
+  emit_t loop_emit;
+  logic loop_dir_read;
+  logic [DirIdxW-1:0] loop_dir_idx;
+  logic stream_start;
+  logic stream_done;
+  logic stream_valid;
+  emit_t stream_emit;
+  logic stream_dir_read;
+  logic [DirIdxW-1:0] stream_dir_idx;
   logic rs_start;
   logic rs_done;
   logic rs_valid;
@@ -270,6 +353,15 @@ module snk_seq_expand
 
   assign clear = (state == ExStop);
   assign ks_start = (state == ExPlan) && plan_done && plan_ok && !stop_pending;
+  assign loop_start = ks_start && !plan_stream;
+  assign stream_start = ks_start && plan_stream;
+
+  // The streamed placement has a limb loop of its own
+  assign ks_done = run_cfg.stream ? stream_done : loop_done;
+  assign ks_valid = run_cfg.stream ? stream_valid : loop_valid;
+  assign ks_emit = run_cfg.stream ? stream_emit : loop_emit;
+  assign ks_dir_read = run_cfg.stream ? stream_dir_read : loop_dir_read;
+  assign ks_dir_idx = run_cfg.stream ? stream_dir_idx : loop_dir_idx;
   assign rs_start = (state == ExKs) && ks_done && cfg.rescale && !stop_pending;
   assign add_start = (state == ExCall) && call_kind == CallAdd && !stop_pending;
 
@@ -279,14 +371,30 @@ module snk_seq_expand
       .clear     (clear),
       .cfg       (run_cfg),
       .base_row  (base_row),
-      .start     (ks_start),
-      .done      (ks_done),
-      .dir_read  (ks_dir_read),
-      .dir_index (ks_dir_idx),
+      .start     (loop_start),
+      .done      (loop_done),
+      .dir_read  (loop_dir_read),
+      .dir_index (loop_dir_idx),
       .dir_entry (dir_rdata),
-      .emit_valid(ks_valid),
-      .emit_ready(emit_ready && state == ExKs),
-      .emit      (ks_emit)
+      .emit_valid(loop_valid),
+      .emit_ready(emit_ready && state == ExKs && !run_cfg.stream),
+      .emit      (loop_emit)
+  );
+
+  snk_ks_stream u_ks_stream (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .cfg       (run_cfg),
+      .base_row  (base_row),
+      .start     (stream_start),
+      .done      (stream_done),
+      .dir_read  (stream_dir_read),
+      .dir_index (stream_dir_idx),
+      .dir_entry (dir_rdata),
+      .emit_valid(stream_valid),
+      .emit_ready(emit_ready && state == ExKs && run_cfg.stream),
+      .emit      (stream_emit)
   );
 
   snk_rescale u_rescale (
@@ -345,6 +453,7 @@ module snk_seq_expand
   logic                       in_fire;
   logic                       s1_valid;
   uop_t                       s1_emit_uop;
+  logic       [ AxiAddrW-1:0] s1_mem_offset;
   const_sel_e                 s1_sel;
   logic       [   ConstW-1:0] const_rdata;
   logic       [PrimeIdxW-1:0] const_addr_mux;
@@ -404,11 +513,13 @@ module snk_seq_expand
     if (!rst_n || clear) begin
       s1_valid <= 1'b0;
       s1_emit_uop <= '0;
+      s1_mem_offset <= '0;
       s1_sel <= ConstNone;
     end else begin
       s1_valid <= in_fire;
       if (in_fire) begin
         s1_emit_uop <= in_emit.uop;
+        s1_mem_offset <= in_emit.mem_offset;
         s1_sel <= in_emit.sel;
       end
     end
@@ -416,6 +527,7 @@ module snk_seq_expand
 
   always_comb begin
     s1_uop = s1_emit_uop;
+    s1_uop.mem_addr = s1_emit_uop.mem_addr + s1_mem_offset;
     case (s1_sel)
       ConstHatInv: s1_uop.imm = const_rdata[0*CoeffW+:CoeffW];
       ConstPMod: s1_uop.imm = const_rdata[1*CoeffW+:CoeffW];

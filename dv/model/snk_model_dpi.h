@@ -16,6 +16,8 @@ extern "C" {
  * SystemVerilog side:
  *   import "DPI-C" function int      snk_model_new(input int seed);
  *   import "DPI-C" function void     snk_model_free(input int h);
+ *   import "DPI-C" function void     snk_model_drop_keys(input int h);
+ *   import "DPI-C" function void     snk_model_drop_image(input int h);
  *   import "DPI-C" function int      snk_model_set(input int h, input string name, input longint value);
  *   import "DPI-C" function int      snk_model_build(input int h);
  *   import "DPI-C" function int      snk_model_predict(input int h);
@@ -23,6 +25,7 @@ extern "C" {
  *   import "DPI-C" function longint  snk_model_addr(input int h, input string name);
  *   import "DPI-C" function void     snk_model_image_beat(input int h, input longint offset, output bit [511:0] beat);
  *   import "DPI-C" function int      snk_model_expect_status(input int h);
+ *   import "DPI-C" function int      snk_model_streamed_calls(input int h);
  *   import "DPI-C" function int      snk_model_keydir_entries(input int h);
  *   import "DPI-C" function int      snk_model_expect_keydir(input int h, input int entry);
  *   import "DPI-C" function int      snk_model_expect_level(input int h);
@@ -42,6 +45,15 @@ int snk_model_new(int seed);
 
 /* Release a case and all its memory. */
 void snk_model_free(int h);
+
+/*
+ * Release the keys, weights and masks of a built case, whose image already holds them,
+ * and later its image, once that is in device memory. Its codes, addresses and
+ * expected outputs stay, and image beats read after the image is dropped are zero. A
+ * case at N = 2^16 on 32 limbs holds about 2 GB in these.
+ */
+void snk_model_drop_keys(int h);
+void snk_model_drop_image(int h);
 
 /*
  * Set one case parameter before snk_model_build; returns 0, or -1 for an
@@ -72,6 +84,11 @@ void snk_model_free(int h);
  *                 special, dnum and level follow it.
  *   Build of the engine, for the DESC and CAPACITY predictions: lanes banks bank_rows
  *   max_log_n max_limbs (defaults 64 64 512 16 32, the full build)
+ *   show_plan     1 prints the placement, groups and workspace of every call when the case
+ *                 is built or predicted
+ *   out_shift     ROTSUM: bytes from ct_in to ct_out, a multiple of 64, so the outputs meet
+ *                 the input; -1 (default) places them apart
+ *   out_stride    ROTSUM: bytes between outputs, a multiple of 64 (0, default: an output's size)
  */
 int snk_model_set(int h, const char *name, long long value);
 
@@ -108,6 +125,9 @@ void snk_model_image_beat(int h, long long offset, uint32_t *beat);
  * A case chained to one that fails is never started, and its code here is not used.
  */
 int snk_model_expect_status(int h);
+
+/* Calls of the built case that take the streamed placement, over every call of the job */
+int snk_model_streamed_calls(int h);
 
 /* Entries of the case's key directory. */
 int snk_model_keydir_entries(int h);

@@ -12,6 +12,10 @@
   int unsigned ring_tail = 0;
   int unsigned next_record = 0;
 
+  // Cases at N = 2^16 on 32 limbs hold about 2 GB of keys and image in the model. With this
+  // set, load_case releases them as soon as device memory holds the image.
+  bit lean_cases = 0;
+
   // One reference-model job
   typedef struct {
     int              handle;
@@ -251,7 +255,8 @@
   endtask
 
   // Reference-model jobs
-  // Every case knows the build, so the model predicts DESC and CAPACITY as this engine must
+  // Every case knows the build, so the model predicts DESC and CAPACITY as this engine must,
+  // and it logs the plan of every call
   function automatic int new_case(input int unsigned seed);
     int handle = snk_model_new(int'(seed));
     if (handle < 0) begin
@@ -263,6 +268,7 @@
     case_set(handle, "bank_rows", BANK_ROWS);
     case_set(handle, "max_log_n", MAX_LOG_N);
     case_set(handle, "max_limbs", MAX_LIMBS);
+    case_set(handle, "show_plan", 1);
     return handle;
   endfunction
 
@@ -285,7 +291,9 @@
       fail("tb", "reference model could not build the case");
       return 0;
     end
+    if (lean_cases) snk_model_drop_keys(handle);
     beats = snk_tb_model_load(handle, base);
+    if (lean_cases) snk_model_drop_image(handle);
     job.desc = snk_model_addr(handle, "desc");
     job.context_addr = snk_model_addr(handle, "ctx");
     desc.load(job.desc);

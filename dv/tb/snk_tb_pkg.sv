@@ -19,12 +19,15 @@ package snk_tb_pkg;
   // Reference model
   import "DPI-C" function int snk_model_new(input int seed);
   import "DPI-C" function void snk_model_free(input int h);
+  import "DPI-C" function void snk_model_drop_keys(input int h);
+  import "DPI-C" function void snk_model_drop_image(input int h);
   import "DPI-C" function int snk_model_set(input int h, input string name, input longint value);
   import "DPI-C" function int snk_model_build(input int h);
   import "DPI-C" function int snk_model_predict(input int h);
   import "DPI-C" function longint snk_model_image_size(input int h);
   import "DPI-C" function longint snk_model_addr(input int h, input string name);
   import "DPI-C" function int snk_model_expect_status(input int h);
+  import "DPI-C" function int snk_model_streamed_calls(input int h);
   import "DPI-C" function int snk_model_keydir_entries(input int h);
   import "DPI-C" function int snk_model_expect_keydir(input int h, input int entry);
   import "DPI-C" function int snk_model_expect_level(input int h);

@@ -30,17 +30,20 @@ module snk_expand_chk
     input logic                expect_valid
 );
 
+  // Regions of the layer's extents and of the spilled and streamed pools
+  function automatic logic ws_region(input logic [RegionW-1:0] region);
+    return (region >= RegWsKernel && region <= RegWsLayer + 1'b1) || region == RegWsCoef ||
+        region == RegWsAccP || region == RegWsOut || region == RegWsDigit ||
+        region == RegWsCopy || region == RegWsSumNext;
+  endfunction
+
   logic in_workspace;
   logic ws_region_store;
   logic ws_region_load;
 
   assign in_workspace = uop.mem_addr >= ws_addr && uop.mem_addr < ws_addr + AxiAddrW'(ws_size);
-  assign ws_region_store = uop.dst[0].valid && ((uop.dst[0].region >= RegWsKernel &&
-      uop.dst[0].region <= RegWsLayer + 1'b1) || uop.dst[0].region == RegWsCoef ||
-      uop.dst[0].region == RegWsAccP || uop.dst[0].region == RegWsOut);
-  assign ws_region_load = uop.src[0].valid && ((uop.src[0].region >= RegWsKernel &&
-      uop.src[0].region <= RegWsLayer + 1'b1) || uop.src[0].region == RegWsCoef ||
-      uop.src[0].region == RegWsAccP || uop.src[0].region == RegWsOut);
+  assign ws_region_store = uop.dst[0].valid && ws_region(uop.dst[0].region);
+  assign ws_region_load = uop.src[0].valid && ws_region(uop.src[0].region);
 
   default clocking cb @(posedge clk);
   endclocking
@@ -124,6 +127,21 @@ module snk_expand_chk
 
   assert property (expect_valid |-> expect_request)
   else $error("Galois element answered without a request");
+
+  // The overlap scan comes out of reset idle and reports only on a call it was started for
+  logic scan_started;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scan_started <= 1'b0;
+    end else if (snk_seq_expand.plan_start) begin
+      scan_started <= 1'b1;
+    end
+  end
+
+  assert property (!scan_started |-> !snk_seq_expand.overlap_done &&
+                   !snk_seq_expand.input_meets && !snk_seq_expand.input_meets_elsewhere)
+  else $error("overlap scan reports before its first start");
 
   // Modes worth seeing
   c_mode_flush :

@@ -6,9 +6,12 @@ rtl/if/snk_mem_rd_if.sv
 rtl/if/snk_seq_if.sv
 rtl/snk_ram_1rw.sv
 rtl/snk_seq_plan.sv
+rtl/snk_seq_overlap.sv
 rtl/snk_ks_rot.sv
 rtl/snk_ks_uop.sv
 rtl/snk_ks.sv
+rtl/snk_ks_stream_uop.sv
+rtl/snk_ks_stream.sv
 rtl/snk_rescale.sv
 rtl/snk_seq_layer.sv
 rtl/snk_seq_layer_add.sv
