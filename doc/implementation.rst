@@ -1487,15 +1487,12 @@ both runs.
 The streamed placement added rows to CI: the reduced build's streamed rows,
 a streamed seed of the random test, a 1x1 layer on every limb in
 top-red-all_limbs, top-stream_2p16 on the full build, two Verilator rows for
-coverage, and twenty mutants. In the run of ``.ci/run`` on commit c0c5101,
-on all eight cores of the shared machine at a load of about 15 to 25, the
-steps took 16 s for ``make lint``, 1,439 s and 7,865 CPU-seconds for ``make
-test``, 3 s for ``make elab``, 557 s and 2,016 CPU-seconds for ``make
-coverage`` and 36 s for ``make formal``. That run was stopped in ``make
-mutants``, because M47's proof came after its commit, and ``make mutants``
-on commit 5cbd112, with the same RTL, tests and mutant table, passed in
-567 s. The six steps thus took about 44 minutes and over 10,000 CPU-seconds
-there, over the half hour that CI aims at on eight cores. On two cores the
-run was not repeated. From its CPU-seconds, which grew by about 30% over
-those of commit 054cebb, it should take about 90 minutes, under the
-limit of 120 but over the aim of 80.
+coverage, and twenty mutants. ``.ci/run`` on commit 91e4afb, whose RTL and
+tests are the current ones, passed on a fresh clone on all eight cores of the
+shared machine in 31.4 minutes (1,881 s): 36 s for ``make lint``, 1,274 s
+and 7,676 CPU-seconds for ``make test``, 4 s for ``make elab``, 421 s and
+1,968 CPU-seconds for ``make coverage``, 36 s and 109 CPU-seconds for ``make
+formal`` and 111 s and 846 CPU-seconds for ``make mutants``, about 10,700
+CPU-seconds in all. On two cores the run was not repeated. From its
+CPU-seconds, about a third more than those of commit 054cebb, it should take
+about 90 minutes, under the limit of 120 but over the aim of 80.

@@ -109,7 +109,7 @@ Targets
        BC 16.7 ps (snk_seq_dispatch).
    * - Coverage
      - 90% of lines and branches
-     - Met. ``make coverage`` in the run of ``.ci/run`` on commit c0c5101,
+     - Met. ``make coverage`` in the run of ``.ci/run`` on commit 91e4afb,
        whose RTL is the current one, gives 99.5% of lines (5,554 of 5,583)
        and 98.4% of branches (1,804 of 1,834) over every RTL file, merged
        from the Verilator rows of ``dv/tests.txt`` (unit tests and top-level
@@ -137,12 +137,12 @@ whole-block layout.
 Weaknesses
 ----------
 
-* CI now takes about 44 minutes on eight cores of the shared machine
-  (``.ci/run`` on commit c0c5101, mutant step on commit 5cbd112), over its
-  aim of half an hour, since the streamed placement's rows joined it. A run
-  on two cores was not repeated. From the CPU-seconds it should take about 90
-  minutes, under the 120-minute limit but over the aim of 80
-  (implementation document, section "Continuous integration").
+* CI took 31.4 minutes on eight cores of the shared machine (``.ci/run`` on
+  commit 91e4afb), just over its aim of half an hour, since the streamed
+  placement's rows joined it. A run on two cores was not repeated. From the
+  CPU-seconds it should take about 90 minutes, under the 120-minute limit
+  but over the aim of 80 (implementation document, section "Continuous
+  integration").
 * The streamed placement's largest cases run only outside CI. The rotation
   sum, the layer with one keyed call and the layer with a keyed call of every
   kind at N = 2^16 on 32 limbs are make targets (``make stream-rotsum``,
@@ -278,10 +278,11 @@ Weaknesses
   drawn micro-op. The row top-red-abort_complete aims aborts at every cycle
   from 11 before to 8 after a job's header write, which covers the cycle in
   which the job completes.
-* ``make mutants`` on commit 5cbd112 killed 53 of the 61 mutants, found 7
+* ``make mutants`` on commit 91e4afb killed 53 of the 61 mutants, found 7
   proved equivalent and 1 waived (M12, a lost overlap that no specified
   figure covers). The proofs of M04 and M47 came after that run of ``make
-  mutants-proofs`` (commit c0c5101) and were run on their own. M04's proof
+  mutants-proofs`` (commit c0c5101) and each passed on its own through the
+  proof script. M04's proof
   covers the expander at the reduced build's parameters, with its
   unchanged sub-units as black boxes, and M47's the converter at 8 lanes.
 * Mutant M07's equivalence proof holds for the three parameter sets proved.
