@@ -145,13 +145,18 @@ int snk_model_new(int seed) {
   return -1;
 }
 
+/* Keys, weights and masks of a built case; freeing them twice is harmless */
+static void release_keys(snk_case_t *c) {
+  for (int i = 0; i < c->nkeys; i++) snk_key_free(&c->ctx, &c->keys[i]);
+  for (int i = 0; i < c->nweights; i++) snk_pt_free(&c->weights[i]);
+  for (int i = 0; i < c->nmasks; i++) snk_pt_free(&c->masks[i]);
+}
+
 void snk_model_free(int h) {
   snk_case_t *c = get(h);
   if (!c) return;
   if (c->built) {
-    for (int i = 0; i < c->nkeys; i++) snk_key_free(&c->ctx, &c->keys[i]);
-    for (int i = 0; i < c->nweights; i++) snk_pt_free(&c->weights[i]);
-    for (int i = 0; i < c->nmasks; i++) snk_pt_free(&c->masks[i]);
+    release_keys(c);
     for (int o = 0; o < c->nout; o++) {
       if (c->expect) snk_ct_free(&c->expect[o]);
       if (c->expect_bytes) free(c->expect_bytes[o]);
@@ -975,9 +980,7 @@ static void to_beat(const uint8_t *src, size_t avail, uint32_t *beat) {
 void snk_model_drop_keys(int h) {
   snk_case_t *c = get(h);
   if (!c || !c->built) return;
-  for (int i = 0; i < c->nkeys; i++) snk_key_free(&c->ctx, &c->keys[i]);
-  for (int i = 0; i < c->nweights; i++) snk_pt_free(&c->weights[i]);
-  for (int i = 0; i < c->nmasks; i++) snk_pt_free(&c->masks[i]);
+  release_keys(c);
 }
 
 /* The size stays, because the "end" address is taken from it */
