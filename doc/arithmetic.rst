@@ -193,6 +193,12 @@ level the engine reads the limbs of ``Q_l`` and the special limbs and skips
 the rest, which is exact because ``G_d`` is still 1 or 0 on every prime of
 ``Q_l``.
 
+The relinearization key switches ``s^2`` to s. It has the same form with
+``s^2`` (the product of the secret with itself, limb by limb in evaluation
+form) in place of ``sigma_g(s)``:
+
+``b_d = -a_d * s + e_d + P * G_d * s^2``.
+
 ModUp
 ~~~~~
 
@@ -290,6 +296,47 @@ the weights (of ``W_(0,0)``), less ``log2 q_l`` when rescaled.
 Sums modulo a prime do not depend on order, so the engine may accumulate the
 terms in any order. The choice between the two cases does change bits, and
 it must follow the rule above.
+
+Multiplication
+--------------
+
+MUL multiplies ciphertexts A = (a0, a1) and B = (b0, b1) at level
+``l = min(l_A, l_B)``. Each input is taken on the limbs of ``Q_l`` alone, so the
+deeper input loses its limbs above l. For every Q prime ``q_j`` of ``Q_l``, in
+evaluation form, the tensor product is
+
+=========== ====================================================
+Value       Limb j
+=========== ====================================================
+``d0``      ``[a0[j] * b0[j]]_(q_j)``
+``d1``      ``[a0[j] * b1[j] + a1[j] * b0[j]]_(q_j)``
+``d2``      ``[a1[j] * b1[j]]_(q_j)``
+=========== ====================================================
+
+and ``(d0, d1, d2)`` decrypts under ``(1, s, s^2)``. A square (B equal to A)
+has the same values, so ``d1[j] = [2 * a0[j] * a1[j]]_(q_j)``.
+
+Relinearization is one key switch of ``(0, d2)`` with the relinearization key,
+with ``(d0, d1)`` added as the terms of a rotation by 0. It is the hoisted
+rotation sum above with one term, unit weight and O = 1, in which ``d2``
+takes the place of c1 for ModUp (each digit's limbs in coefficient form, and
+``U_d[j] = d2[j]`` on the digit's own primes), the automorphism is the
+identity, and on every prime j of the extended basis
+
+=============================== ===================================================================
+Term                            Value on prime j
+=============================== ===================================================================
+``T_1[j]``, j in ``Q_l``        ``sum_(d<D) U_d[j] * a_d[j] + [P]_(q_j) * d1[j]``
+``T_0[j]``, j in ``Q_l``        ``sum_(d<D) U_d[j] * b_d[j] + [P]_(q_j) * d0[j]``
+``T_p[j]``, j special           ``sum_(d<D) U_d[j] * (b_d[j] or a_d[j])``
+=============================== ===================================================================
+
+with ``a_d`` and ``b_d`` of the relinearization key. The product is
+``ModDown(T_0, T_1)``, which equals ``(d0 + t0, d1 + t1)`` for the key switch
+``(t0, t1)`` of ``(0, d2)``, with no pass of its own for d0 and d1. The final
+digit may be shorter than the others, as in every key switch. With RESCALE
+the product is rescaled once (section "Rescale"). Its log2 scale is the sum
+of the inputs' log2 scales, less ``log2 q_l`` when rescaled, modulo 2^48.
 
 Convolution layer
 -----------------

@@ -306,7 +306,7 @@ When a job ends with status NONE, the command unit first writes the header of
 every output ciphertext (see Ciphertext) and only then the record. The header
 writes start after every data write of the job has its response. For
 ROTSUM they go to ``ct_out + o*out_stride`` for ``o`` from 0 to O - 1 in that
-order, and for CONV to ``ct_out`` alone. Several of them may be outstanding at
+order, and for CONV and MUL to ``ct_out`` alone. Several of them may be outstanding at
 once, and the record is written only after every header write has its
 response. A job with any other status writes no header.
 
@@ -325,7 +325,7 @@ Descriptors
 -----------
 
 A descriptor is 64 bytes. The first eight bytes and the address block from
-byte 24 are common to both opcodes. Addresses are 40-bit values packed into
+byte 24 are common to every opcode. Addresses are 40-bit values packed into
 five bytes each, least significant byte first.
 The RTL package and the register header name each field of the descriptor
 and of the memory headers after the tables of this document, for example
@@ -334,19 +334,19 @@ and of the memory headers after the tables of this document, for example
 ========= ========== ====== ===============================================
 Offset    Field      Size   Meaning
 ========= ========== ====== ===============================================
-0         opcode     1      0x01 CONV, 0x02 ROTSUM
-1         flags      1      bit 0 IRQ, bit 1 DEPTHWISE (CONV), bit 2 RESCALE (ROTSUM)
+0         opcode     1      0x01 CONV, 0x02 ROTSUM, 0x03 MUL
+1         flags      1      bit 0 IRQ, bit 1 DEPTHWISE (CONV), bit 2 RESCALE (ROTSUM, MUL)
 2         reserved   2      0
 4         tag        4      Job tag, copied into the completion record
 8         geometry   16     Opcode-specific, see below
 24        ws_size    4      Workspace size in bytes, a multiple of 64
 28        ctx        5      Context address
 33        keydir     5      Key directory address
-38        ct_in      5      Input ciphertext address
+38        ct_in      5      Input ciphertext address (MUL: input A)
 43        ct_out     5      Output ciphertext address (ROTSUM: output 0)
-48        weight     5      Weight plaintext base
+48        weight     5      Weight plaintext base (MUL: input B, named ct_b)
 53        ws_addr    5      Workspace address
-58        mask       5      Mask plaintext base (CONV), 0 for ROTSUM
+58        mask       5      Mask plaintext base (CONV), 0 for ROTSUM and MUL
 63        reserved   1      0
 ========= ========== ====== ===============================================
 
@@ -392,15 +392,37 @@ read at ``weight + (o*R + r)*w_stride``. Rotation ``r`` is the automorphism
 named by entry ``r`` of the key directory. With RESCALE set, every output is
 rescaled once at the end.
 
+MUL (opcode 0x03) multiplies the ciphertexts A at ct_in and B at ct_b and
+relinearizes the product with the relinearization key named by its one key
+directory entry (see the arithmetic specification, section "Multiplication").
+Its geometry bytes 8 to 23 are reserved and must be 0. With RESCALE set the
+product is rescaled once at the end. When ct_b equals ct_in the job is a
+square, and the engine reads that header and every input limb once.
+
+Each input is read at the level in its own header, so limb ``j`` of its
+``c_1`` lies after its own ``l + 1`` limbs of ``c_0`` (see Ciphertext). The
+job works at level ``ℓ = min(l_A, l_B)`` and reads neither input's limbs above
+ℓ. The output is at level ℓ, or ℓ - 1 with RESCALE. Its log2 scale is the sum
+of the two input scales, less ``log2 q_ℓ`` with RESCALE, taken modulo 2^48 as
+every scale sum of the engine (see the arithmetic specification, section
+"Rescale"). A sum that does not fit the 48-bit field therefore wraps, and the
+job completes with NONE. For example, inputs at levels 3 and 5 give a job at
+level 3 that reads limbs 0 to 3 of each polynomial of both inputs, and
+B's ``c_1`` limb 0 at ``ct_b + 64 + 6*LB``.
+
+The output may overlap either input, because every input limb is read before
+the first output limb is written. It must not meet the workspace.
+
 Checks before a job starts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The command unit checks each descriptor when it reaches the head of the queue
 and fails the job without starting it as follows. DESC is checked first.
 
-* DESC: the opcode is neither 0x01 nor 0x02, a flag bit other than those of
-  the opcode is set, a reserved field is nonzero, the mask field of a ROTSUM
-  descriptor is nonzero, or a geometry field is outside its range above. The
+* DESC: the opcode is not 0x01, 0x02 or 0x03, a flag bit other than those of
+  the opcode is set, a reserved field is nonzero (for MUL every geometry byte
+  is reserved), the mask field of a ROTSUM or MUL descriptor is nonzero, or a
+  geometry field is outside its range above. The
   low six bits of out_stride and w_stride are judged by ALIGN, not DESC.
 * ALIGN: any of the seven addresses, ws_size, or (for ROTSUM) out_stride or
   w_stride has one of its low six bits set. Every address field is checked,
@@ -409,13 +431,15 @@ and fails the job without starting it as follows. DESC is checked first.
 The sequencer checks the context header when it loads it and fails the job
 with DESC if log N is below 12 or above MAX_LOG_N, L + 1 is above MAX_LIMBS,
 k is 0 or above 32, L + 1 + k is above 64, dnum is 0 or above 4, or alpha is
-not ⌈(L+1)/dnum⌉. It then reads the header of the input ciphertext and fails
-the job with DESC if its log_n differs from log N of the context or its level
-is above L. Otherwise it fails the job with LEVEL if the job is a ROTSUM with
-RESCALE and the input is at level 0, or a CONV and the input is below level 2.
-Both checks are made when the input header is read, before the key directory
-is read, so such a job never reads a directory entry or a key header and
-cannot end with KEYDIR. A CONV job then fails with DESC if the layer does not
+not ⌈(L+1)/dnum⌉. It then reads the header of the input ciphertext, and for a
+MUL that is not a square the header of B after that of A, and fails the job
+with DESC if the log_n of a header differs from log N of the context or its
+level is above L. Otherwise it fails the job with LEVEL if the job is a ROTSUM
+with RESCALE and the input is at level 0, a MUL with RESCALE and ℓ = 0, or a
+CONV and the input is below level 2. These checks are made when the input
+headers are read, before the key directory is read, so such a job never reads
+a directory entry or a key header and cannot end with KEYDIR. A MUL without
+RESCALE runs at level 0. A CONV job then fails with DESC if the layer does not
 fit the slot count N/2 of the context. CAPACITY (see Capacity) also comes
 from the sequencer. In each of these cases no output is written.
 
@@ -429,8 +453,10 @@ order in which the engine uses the keys, one entry per rotation.
 Offset    Field     Type   Meaning
 ========= ========= ====== ==============================================
 0         galois    u32    Galois element g, odd, below 2N
-4         reserved  u32    0
+4         flags     u32    bit 0 RELIN: the entry names a relinearization
+                           key; other bits 0
 8         key       u64    Key object address, bits [39:0]; 0 when g is 1
+                           in a ROTSUM or CONV
 ========= ========= ====== ==============================================
 
 Rotation by ``r`` slots uses ``g = 5^r mod 2N``, conjugation uses
@@ -443,6 +469,29 @@ expected elements is derived from the geometry in the arithmetic
 specification (section "Convolution layer"). The Galois element in the header
 of every key object read must equal its directory entry. Any mismatch stops
 the job with KEYDIR.
+
+The RELIN bit marks the relinearization key of a MUL, and the key header
+carries the same mark (see Rotation key). A MUL reads one entry, which must
+have g = 1 and RELIN set, and then the header of the key it names, which must
+have galois 1 and RELIN set. A ROTSUM or CONV stops with KEYDIR at an entry
+with RELIN set, and at a key header with RELIN set. The cases, each found when
+its entry or header is read:
+
+====================================== ==================
+Case                                   Outcome
+====================================== ==================
+MUL entry with RELIN clear             KEYDIR at the entry
+MUL entry with g other than 1          KEYDIR at the entry
+MUL key header with galois other than  KEYDIR at the header
+1, or with RELIN clear
+ROTSUM or CONV entry with RELIN set    KEYDIR at the entry
+ROTSUM or CONV key header with RELIN   KEYDIR at the header
+set
+====================================== ==================
+
+A ROTSUM or CONV reads no key header for an entry with g = 1, so an entry with
+RELIN clear and g = 1 there never reads the key it names. The other bits of
+flags are ignored.
 
 Memory objects
 --------------
@@ -544,6 +593,7 @@ Offset    Field     Type   Meaning
 4         dnum      u8     number of digits
 5         top       u8     L
 6         special   u8     k
+7         flags     u8     bit 0 RELIN: a relinearization key; other bits 0
 ========= ========= ====== =============================================
 
 The data holds, for digit ``d`` from 0 to dnum - 1, polynomial ``b`` and then
@@ -552,6 +602,9 @@ to k - 1. Limb ``j`` (Q limbs first, then special) of polynomial ``p`` (0 for
 b, 1 for a) of digit ``d`` lies at
 ``base + 64 + ((2*d + p)*(L+1+k) + j)*LB``. At a level below L the engine reads
 the digits and limbs it needs and skips the rest.
+
+A relinearization key has the same layout with galois 1 and RELIN set. It
+switches ``s^2`` to s (see the arithmetic specification, section "Keys").
 
 Context
 ~~~~~~~
@@ -678,7 +731,9 @@ and alpha. From these:
 * U is true for a unit-weight call, and Z for a call that rescales;
 * the call is keyed when at least one of its directory entries has a Galois
   element other than 1, so a conjugation (2N - 1) makes a call keyed, and a
-  call whose entries are all 1 is not;
+  call whose entries are all 1 is not. The call of a MUL is keyed, because
+  its one term has a key, although its Galois element is 1;
+* M is true for the call of a MUL;
 * the key ring needs ``F = 2*D`` entries, plus O when neither A nor U holds;
 * T is 1 when each of the dnum + 2 word counts of the conversion directory
   at level ℓ is at most N/8, and 6 otherwise. For a context laid out as in
@@ -697,6 +752,7 @@ Temporaries                   2              2
 Outputs before the rescale    2*O*n if Z     same, or 1 once the
                                              outputs spill
 c0 and c1, each               n              n
+d1 if M                       n              n
 Conversion tables             T              T
 Key ring                      2*F            2*F
 Weight products               4 unless A     4 unless A or U
@@ -712,14 +768,14 @@ Rescale staging               1 if Z         1 if Z
 NTT scratch                   1              1
 ============================= ============== ====================
 
-A resident placement adds up, in order: temporaries, c0, c1, tables, key
+A resident placement adds up, in order: temporaries, c0, c1, d1, tables, key
 ring, weight products, Q-limb accumulators, outputs, store staging and
 ModDown results. It rounds up to a bank, adds c1 in coefficient form, digits,
 special accumulators, transform outputs and rescale staging, rounds up to a
 bank again and adds the NTT scratch.
 
 A spilled placement adds up temporaries and outputs, and calls the result
-minus one the last source slot e. It adds c0, c1, tables, key ring, weight
+minus one the last source slot e. It adds c0, c1, d1, tables, key ring, weight
 products, Q-limb accumulators, store staging, ModDown results, c1 in
 coefficient form and special accumulators, which gives the running total s.
 If ``⌊s/b⌋ = ⌊e/b⌋``, s is rounded up to ``b*⌈s/b⌉``, and otherwise it is
@@ -751,6 +807,7 @@ Temporaries                 1
 Outputs before the rescale  1 if Z
 c0                          1
 c1                          1 unless keyed
+d1                          1 if M
 Conversion tables           T if keyed or Z
 Source ring                 2 if keyed
 ModUp partial sum           1 if keyed
@@ -765,7 +822,7 @@ Rescale staging             1 if Z
 NTT scratch                 1
 =========================== ===============================================
 
-A streamed placement adds up, in order: temporaries, outputs, c0, c1,
+A streamed placement adds up, in order: temporaries, outputs, c0, c1, d1,
 tables, source ring, ModUp and ModDown partial sums, block ring, weight
 products, accumulators and store staging. It rounds up to a bank, adds
 digits, transform outputs and rescale staging, rounds up to a bank again and
@@ -793,6 +850,8 @@ full     2^15  64    25
 full     2^16  32    24
 reduced  2^12  64    49
 ======== ===== ===== ====================
+
+The call of a MUL, with its d1 slot, is never larger than these.
 
 Order of the tries
 ~~~~~~~~~~~~~~~~~~
@@ -884,11 +943,24 @@ A depthwise layer has no channel sum, so every group takes the rescale call.
 The add of a placement into z takes no placement of its own and never ends
 with CAPACITY.
 
+Multiplication jobs
+~~~~~~~~~~~~~~~~~~~
+
+A MUL job is one call at level ℓ = min(l_A, l_B) with R = 1, O = 1, U true,
+Z the RESCALE flag and M, so it is keyed, I = 1 and A is false. The whole
+workspace is left to it. When the call runs streamed, the engine first
+writes d0, d2 and d1 of every Q limb to the workspace, 3n limbs beyond the
+call's own (see the arithmetic specification, section "Multiplication"), and
+the call reads them from there. That call reads no ciphertext that an output
+can meet, so it never copies its input.
+
 Workspace of a job
 ~~~~~~~~~~~~~~~~~~
 
 Write W for the workspace limbs of a call (section "Workspace of a call").
-A ROTSUM job needs ``W * N*9/2`` bytes for its one call. A CONV job needs
+A ROTSUM job needs ``W * N*9/2`` bytes for its one call. A MUL job needs
+``W * N*9/2`` bytes when its call runs resident or spilled, and
+``(W + 3*n) * N*9/2`` when it runs streamed. A CONV job needs
 ``(G + 4) * E`` bytes for the layer and, beyond that, the largest
 ``W * N*9/2`` of its calls, because the calls run one after another.
 CAPACITY comes only from a ws_size below this figure, or from G or m above
@@ -932,6 +1004,17 @@ output that meets the input starts at its address, so the call makes no copy
 and needs ``32 + 2*2*12 = 80`` limbs. With O = 8 and RESCALE, the call runs
 in the same three groups (J = 3 takes 31 slots and J = 4 takes 35) and makes
 no copy, so it needs ``32 + 72 + 512 + 100 = 716`` limbs, 211,156,992 bytes.
+
+A MUL on the full build at N = 2^14 with ℓ = 11 (n = 12), k = 4, dnum 3
+(alpha = 4) and RESCALE has D = 3, F = 6 and T = 1. Its resident placement is
+2 + 12 + 12 + 12 + 1 + 12 + 0 + 4 + 24 + 2 + 0 = 81, rounded up to 82 (b = 2),
+then + 12 + 6 + 8 + 2 + 1 = 111, rounded up to 112, then + 1 = 113 of 128
+slots, so it runs resident and needs no workspace. The same MUL at ℓ = 31
+with k = 12 and dnum 3 on the reduced build at N = 2^12 fits neither
+resident nor spilled. Streamed at J = 1 (F_J = 6, T = 1) it takes
+1 + 1 + 1 + 0 + 1 + 1 + 2 + 1 + 2 + 12 + 0 + 2 + 2 = 26, rounded up to 32,
+then + 3 + 1 + 1 = 37, rounded up to 40, then + 1 = 41 of 64 slots. It needs
+``32 + 2*12 + 2*32 + 3*32 = 216`` limbs, 3,981,312 bytes, of workspace.
 
 A call with its weights after ModDown takes no weight products at any N.
 For example, a ROTSUM on the reduced build at N = 2^12 with ℓ = 31, k = 20,
@@ -1152,6 +1235,9 @@ Reads and writes of the register port together     Independent. A read of a regi
 ROTSUM output over its input (ct_in)               Every output is computed from the input as it was when the job
                                                    started. Each input limb is read before it is overwritten, or the
                                                    input is first copied to the workspace (see Capacity).
+MUL output over A or B                             The product of the inputs as they were when the job started. Every
+                                                   input limb is read before the first output limb is written.
+MUL with ct_b equal to ct_in                       A square. The header and every limb of the input are read once.
 ROTSUM outputs over each other                     The job runs as usual. Each beat that two outputs share holds that
                                                    beat of one of them (order is free), except that the headers are
                                                    written after every data write of the job, so a header wins over

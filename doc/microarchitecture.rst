@@ -1058,6 +1058,120 @@ name it as destination, so the first load issues only when all 24 stores
 have their last write response. The same rule holds for the coefficient pool, the
 parked digits, the outputs pool and the input copy.
 
+Multiplication
+--------------
+
+A MUL job is one call of the key-switch expander with a tensor step in front
+of it. The MUL expander (``snk_seq_mul``) sits beside the layer walker. It
+gives the setup the one call of the job (level ℓ = min(l_A, l_B), R = 1,
+O = 1, unit weight, the RESCALE flag, and the two input addresses with the
+offset of each input's c1 from its own level), and the plan places that call
+as it places any other, with the d1 pool added (interface document, section
+"Capacity"). The rescale sub-expander then runs unchanged. We reuse the
+call rather than give MUL a limb loop of its own, so the scoreboard, the
+placements and the stores are those of every rotation sum.
+
+Tensor micro-ops
+~~~~~~~~~~~~~~~~
+
+A micro-op writes at most two destinations, so the tensor step of a Q limb
+is two lane micro-ops over the four input limbs a0, a1, b0 and b1 in src[0]
+to src[3]:
+
+============= ==================================== =======================
+Operation     Result                               Passes of the row
+                                                   program
+============= ==================================== =======================
+LOP_TENSOR1   dst[0] = a0*b1 + a1*b0 (d1)          dst[0] = a0*b1, then
+                                                   dst[0] += a1*b0
+LOP_TENSOR0   dst[0] = a0*b0 (d0), dst[1] = a1*b1  dst[0] = a0*b0, then
+              (d2)                                 dst[1] = a1*b1
+============= ==================================== =======================
+
+The lanes run each of them as two passes of the existing multiply and
+multiply-accumulate over the rows of the limb. The second pass of
+LOP_TENSOR1 reads the rows that the first pass wrote, so it starts reading
+only after the scratchpad has accepted the last row of the first pass, which
+the write-before-read order of the crossbar then makes safe (section
+"Scratchpad"). LOP_TENSOR1 is emitted first, so LOP_TENSOR0 may write d0
+over a0 and d2 over a1 in place, a row at a time as an accumulator is
+written. No result of the step overwrites an input that a later micro-op of
+the step reads. A square names a0 and a1 again for b0 and b1. Both micro-ops
+use Galois element 1, and the lanes read all four operands directly.
+
+Resident and spilled
+~~~~~~~~~~~~~~~~~~~~
+
+In these placements the key-switch expander's load phase makes the tensor
+step. For each Q limb j it loads a0[j] and a1[j] from A at A's own offsets,
+and b0[j] and b1[j] from B (none for a square), into the first four slots of
+the key ring, which the call does not use before its first key block. It
+then emits LOP_TENSOR1 into d1[j] and LOP_TENSOR0 into c0[j] and c1[j], so
+d0 and d2 take the places of c0 and c1, and then the prep of limb j: d2
+times its digit hat inverse and the inverse transform into the coefficient
+pool, or out through a transform output slot when spilled. The prep of limb
+j waits only for the tensor steps up to j, because the scoreboard counts a
+region's writers as micro-ops enter. The NTT unit therefore starts after the
+first limb's loads and not after all of them. The loads of limb j + 1 wait
+for the lanes to retire the tensor step of limb j, which reuses the ring
+slots, and that takes two passes of N/LANES rows, short against four loads.
+
+The limb loop then runs the call's one term. The term is keyed with Galois
+element 1, so every limb streams the relinearization key's 2D blocks through
+the key ring as a rotation does, and the lanes read the digits through the
+identity path of the read port. On each Q limb the term adds [P]·d0[j] into
+the first accumulator, as it adds c0 for a rotation, and [P]·d1[j] into the
+second with one more multiply-accumulate by a constant from the d1 pool.
+That micro-op is the only one that a MUL adds to the loop. ModDown of the
+two accumulators then gives the relinearized product directly.
+
+Streamed
+~~~~~~~~
+
+The streamed placement reads c0 and c1 from memory as their limbs come up,
+so the MUL expander first writes the tensor product to the workspace. For
+each Q limb j it loads the four input limbs into the two accumulator slots
+and the two store staging slots, emits LOP_TENSOR1 into the d1 slot and
+LOP_TENSOR0 in place, and stores d0[j], d2[j] and d1[j]. The three pools form
+one object of 3n limbs after the call's own workspace limbs, d0 and d2 laid
+out as c0 and c1 of a ciphertext at level ℓ and d1 after them. The streamed
+call then takes that object as its input, loads d1[j] into its d1 slot on
+each Q limb, and otherwise runs as described above. The stores name the
+workspace region of the object as their destination and the call's loads
+name it as their source, so every load waits for the stores before it.
+
+Regions
+~~~~~~~
+
+============ ====================================================
+Region       Holds
+============ ====================================================
+71           d1, its pool in every placement
+72           The tensor product in the workspace, streamed MUL
+============ ====================================================
+
+Budget
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Item
+     - Figure
+   * - Transforms of a MUL at N = 2^14, 12 limbs, 4 special, dnum 3, with
+       RESCALE
+     - 12 inverse for d2, 36 forward for ModUp, 8 inverse and 24 forward for
+       ModDown, 2 inverse and 22 forward for the rescale: 104 transforms of
+       about 4,000 cycles, about 420,000 cycles
+   * - Memory traffic of that MUL
+     - 48 input limbs (55,296 beats), the key's 2 x 3 x 16 limbs (110,592
+       beats), 22 output limbs (25,344 beats written), under 40% of the cycles
+   * - Cycle aim of that MUL
+     - At most 500,000 cycles from the doorbell to the completion record
+   * - Scratchpad of that MUL
+     - 113 of 128 slots, resident
+
 Flush
 -----
 

@@ -96,7 +96,9 @@ package snk_pkg;
     LOP_MACC    = 4'd6,   // d = c + sigma(a) * k
     LOP_SUBMULC = 4'd7,   // d = (sigma(a) - b) * k
     LOP_ADDC    = 4'd8,   // d = sigma(a) + k
-    LOP_NEG     = 4'd9    // d = -sigma(a)
+    LOP_NEG     = 4'd9,   // d = -sigma(a)
+    LOP_TENSOR0 = 4'd10,  // d0 = a0 * b0, d1 = a1 * b1, from src 0, 1, 2, 3
+    LOP_TENSOR1 = 4'd11   // d0 = a0 * b1 + a1 * b0
   } lane_op_e;
 
   // Base converter operations
@@ -162,6 +164,7 @@ package snk_pkg;
   // Descriptor opcodes
   localparam logic [7:0] DescOpConv = 8'h01;
   localparam logic [7:0] DescOpRotSum = 8'h02;
+  localparam logic [7:0] DescOpMul = 8'h03;
 
   // Descriptor fields, bit positions from the byte offsets of the interface document
   localparam int unsigned DescOpcode = 8 * 0;
@@ -174,6 +177,7 @@ package snk_pkg;
   localparam int unsigned DescCtIn = 8 * 38;
   localparam int unsigned DescCtOut = 8 * 43;
   localparam int unsigned DescWeight = 8 * 48;
+  localparam int unsigned DescCtB = DescWeight;
   localparam int unsigned DescWsAddr = 8 * 53;
   localparam int unsigned DescMask = 8 * 58;
   localparam int unsigned DescReserved2 = 8 * 63;
@@ -219,6 +223,8 @@ package snk_pkg;
   localparam int unsigned PtPLimbs = 8 * 2;
   localparam int unsigned PtScale = 8 * 8;
   localparam int unsigned KeyGalois = 8 * 0;
+  localparam int unsigned KeyFlags = 8 * 7;
+  localparam int unsigned KeyFlagRelin = KeyFlags + 0;
   localparam int unsigned CtxLogN = 8 * 0;
   localparam int unsigned CtxTop = 8 * 1;
   localparam int unsigned CtxSpecial = 8 * 2;
@@ -241,6 +247,8 @@ package snk_pkg;
   // Key directory entry
   localparam int unsigned KeydirEntryW = 8 * 16;
   localparam int unsigned KeydirGalois = 8 * 0;
+  localparam int unsigned KeydirFlags = 8 * 4;
+  localparam int unsigned KeydirFlagRelin = KeydirFlags + 0;
   localparam int unsigned KeydirKey = 8 * 8;
 
   // Events counted by the command unit's performance counters

@@ -35,7 +35,8 @@ package snk_seq_expand_pkg;
   localparam logic [PoolIdxW-1:0] PoolSource = 5'd16;
   localparam logic [PoolIdxW-1:0] PoolPartialUp = 5'd17;
   localparam logic [PoolIdxW-1:0] PoolPartialDown = 5'd18;
-  localparam int unsigned NumPools = 19;
+  localparam logic [PoolIdxW-1:0] PoolD1 = 5'd19;
+  localparam int unsigned NumPools = 20;
   // The resident and spilled walks place the first 16
   localparam int unsigned NumResidentPools = 16;
 
@@ -78,6 +79,10 @@ package snk_seq_expand_pkg;
   localparam logic [RegionW-1:0] RegWsDigit = 7'd68;
   localparam logic [RegionW-1:0] RegWsCopy = 7'd69;
   localparam logic [RegionW-1:0] RegWsSumNext = 7'd70;
+
+  // Regions of a MUL job
+  localparam logic [RegionW-1:0] RegD1 = 7'd71;
+  localparam logic [RegionW-1:0] RegWsMul = 7'd72;
 
   // Steps of the key-switch limb loop
   typedef enum logic [3:0] {
@@ -298,6 +303,12 @@ package snk_seq_expand_pkg;
     logic [AxiAddrW-1:0]                   ws_acc_addr;
     logic [AxiAddrW-1:0]                   ws_digit_addr;
     logic [AxiAddrW-1:0]                   ws_copy_addr;
+    logic                                  mul;
+    logic                                  square;
+    logic [AxiAddrW-1:0]                   ct_b_addr;
+    logic [AxiAddrW-1:0]                   a_poly_bytes;
+    logic [AxiAddrW-1:0]                   b_poly_bytes;
+    logic [AxiAddrW-1:0]                   ws_mul_addr;
   } job_cfg_t;
 
   // Limb of a spilled pool in the workspace
