@@ -37,6 +37,13 @@ checked the accumulated conversion against the centred one bit for bit and
 compared an independent reading of the slot rule with the reference model
 on 183 random streamed calls, and found these to hold.
 
+DR-32 to DR-35 are the faults that the plan's review found in the MUL job
+before its design was written, and DR-36 to DR-40 come from a review of the
+MUL documents before its RTL. That review recomputed the slot and workspace
+examples, the largest MUL call per build, the transform and traffic budget
+and the cycle aim at 2^14, and worked the square and the in-place tensor
+micro-op through the scoreboard, and found them to hold.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 34 7 30 23
@@ -460,3 +467,97 @@ on 183 random streamed calls, and found these to hold.
        largest streamed placement at J = 1, which the section tabulates.
      - The model's limits sweep (``make test-model``) on both builds. No
        other build is tested.
+   * - DR-32
+     - MUL: d2 in evaluation form is the digit that owns Q limb j and is read
+       again when limb j comes up. A plan that keeps only d0, d1 and d2's
+       coefficient form can reuse d2's slot after its inverse transform, and
+       every Q limb then gets a wrong relinearization. Keeping all four
+       resident instead needs at least 67 of 64 slots at N = 2^12 with 32
+       limbs on the reduced build.
+     - high
+     - d0 and d2 take the places of c0 and c1 of the call, so d2 stays as long
+       as c1 would, and d1 has a pool of its own. All are counted by the
+       Capacity rule. A MUL that does not fit resident or spilled runs
+       streamed, with d0, d2 and d1 in the workspace.
+     - MUL bit-exact at 2^14 resident (top-mul_perf), at 2^12 with 32 limbs
+       streamed on the reduced build, and at 2^16 with 32 limbs on the full
+       build (make mul-2p16).
+   * - DR-33
+     - MUL: the Capacity rule called a call keyed only when a Galois element
+       differs from 1, and relinearization uses the identity, so a MUL that
+       does not fit resident would end with CAPACITY before its spilled try.
+     - medium
+     - The call of a MUL is keyed because its term has a key. Its directory
+       entry and key header carry the RELIN mark, and a ROTSUM or CONV that
+       names a marked entry or key ends with KEYDIR.
+     - A MUL that fits only spilled completes, and the KEYDIR rows for a
+       missing mark and for a marked key in a ROTSUM (top-red-mul).
+   * - DR-34
+     - MUL: a micro-op has at most two destinations, but the tensor step
+       writes three values. A naive split writes d1 over an input that the
+       micro-op for d2 then reads.
+     - medium
+     - The step is two lane micro-ops, LOP_TENSOR1 first (d1 into its own
+       pool) and LOP_TENSOR0 second, which alone may write in place. A square
+       names the same operands for both inputs.
+     - MUL and square bit-exact on both builds (top-mul, top-red-mul) and
+       the lanes' unit test.
+   * - DR-35
+     - MUL with inputs at levels 3 and 5: each input's c1 starts after its
+       own l+1 limbs, so loading B at the job's level reads B's c0 limb 4 as
+       c1 limb 0, and the product is silently wrong.
+     - medium
+     - Each input is addressed by the level in its own header.
+     - MUL with inputs at different levels, both ways, bit-exact
+       (top-mul, top-red-mul).
+   * - DR-36
+     - A streamed MUL at 2^12 with 32 limbs on the reduced build. The
+       tensor object was described as a ciphertext that the call takes as
+       its input, but every ciphertext has a 64-byte header, so either every
+       load is 64 bytes off or the object needs 64 bytes more than the
+       workspace formula gives, and with ws_size at the formula the last d1
+       limb is written past the workspace.
+     - medium
+     - The interface document gives the address of every limb of d0, d2 and
+       d1 after the call's own limbs, with no header.
+     - A streamed MUL with a workspace of exactly its need and one unit less
+       (top-red-mul).
+   * - DR-37
+     - A MUL at 2^14 with dnum 1 (F = 2, a ring of four slots in two sets).
+       The tensor loads were said to use the first four slots of the ring,
+       but slots 2 and 3 are set 1, whose key loads name other regions. If
+       the tensor loads name the region of their slot index, the first key
+       load of set 1 does not wait for the last tensor step and can
+       overwrite b0 and b1 before they are read.
+     - medium
+     - The tensor loads use the first two entries of both sets and name the
+       regions that the key loads into those entries name.
+     - A MUL with dnum 1 and one at level 0 (top-red-mul).
+   * - DR-38
+     - The directory entry's flags were said to be 0 in their other bits in
+       one place and ignored in another, and the key header's byte 7 had no
+       rule, although it used to be ignored on read.
+     - low
+     - Bit 0 of each is RELIN and the other bits are ignored. The interface
+       document notes that a rotation key with bit 0 of byte 7 set now stops
+       a ROTSUM or CONV with KEYDIR.
+     - The KEYDIR rows of top-red-mul.
+   * - DR-39
+     - A streamed MUL whose B overlaps the workspace: the pre-pass stores d0
+       over B's limbs before it reads them. The document only said that the
+       output must not meet the workspace and gave no outcome.
+     - low
+     - The meeting table states that an object over the workspace is not
+       checked and gives undefined outputs, and that an overwritten entry,
+       header or key can change the code.
+     - None. The outcome is undefined and no test places objects there.
+   * - DR-40
+     - A MUL whose A has a bad log_n and whose B header read fails, a MUL
+       at level 0 with RESCALE and a failing read of B's header, a MUL entry
+       with key address 0, and a ws_size between W and W + 3n limbs for a
+       streamed MUL had no stated outcome.
+     - low
+     - B's header is read only if A's passes DESC, LEVEL is judged after
+       both, the key address is not checked, and the streamed MUL's
+       capacity check uses W + 3n.
+     - A read error on B (top-red-mul) and the workspace rows of DR-36.

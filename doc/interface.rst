@@ -411,7 +411,7 @@ level 3 that reads limbs 0 to 3 of each polynomial of both inputs, and
 B's ``c_1`` limb 0 at ``ct_b + 64 + 6*LB``.
 
 The output may overlap either input, because every input limb is read before
-the first output limb is written. It must not meet the workspace.
+the first output limb is written.
 
 Checks before a job starts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -439,7 +439,10 @@ with RESCALE and the input is at level 0, a MUL with RESCALE and ℓ = 0, or a
 CONV and the input is below level 2. These checks are made when the input
 headers are read, before the key directory is read, so such a job never reads
 a directory entry or a key header and cannot end with KEYDIR. A MUL without
-RESCALE runs at level 0. A CONV job then fails with DESC if the layer does not
+RESCALE runs at level 0. A MUL checks A's header for DESC when it arrives,
+and B's header is read only if A's passes. LEVEL is judged once both have
+arrived, so a read error on B's header ends the job with AXI_RD even when A is
+at level 0 and RESCALE is set. A CONV job then fails with DESC if the layer does not
 fit the slot count N/2 of the context. CAPACITY (see Capacity) also comes
 from the sequencer. In each of these cases no output is written.
 
@@ -454,7 +457,7 @@ Offset    Field     Type   Meaning
 ========= ========= ====== ==============================================
 0         galois    u32    Galois element g, odd, below 2N
 4         flags     u32    bit 0 RELIN: the entry names a relinearization
-                           key; other bits 0
+                           key; other bits ignored
 8         key       u64    Key object address, bits [39:0]; 0 when g is 1
                            in a ROTSUM or CONV
 ========= ========= ====== ==============================================
@@ -490,8 +493,10 @@ set
 ====================================== ==================
 
 A ROTSUM or CONV reads no key header for an entry with g = 1, so an entry with
-RELIN clear and g = 1 there never reads the key it names. The other bits of
-flags are ignored.
+RELIN clear and g = 1 there never reads the key it names. The key address of
+a MUL entry is not checked, and the header is read from whatever it names.
+Only bit 0 of the entry's flags and of the key header's flags has a meaning,
+and the other bits are ignored.
 
 Memory objects
 --------------
@@ -593,7 +598,7 @@ Offset    Field     Type   Meaning
 4         dnum      u8     number of digits
 5         top       u8     L
 6         special   u8     k
-7         flags     u8     bit 0 RELIN: a relinearization key; other bits 0
+7         flags     u8     bit 0 RELIN: a relinearization key; other bits ignored
 ========= ========= ====== =============================================
 
 The data holds, for digit ``d`` from 0 to dnum - 1, polynomial ``b`` and then
@@ -605,6 +610,8 @@ the digits and limbs it needs and skips the rest.
 
 A relinearization key has the same layout with galois 1 and RELIN set. It
 switches ``s^2`` to s (see the arithmetic specification, section "Keys").
+Byte 7 was ignored on read before the MUL job existed, so a rotation key
+written with bit 0 of that byte set now stops a ROTSUM or CONV with KEYDIR.
 
 Context
 ~~~~~~~
@@ -949,10 +956,15 @@ Multiplication jobs
 A MUL job is one call at level ℓ = min(l_A, l_B) with R = 1, O = 1, U true,
 Z the RESCALE flag and M, so it is keyed, I = 1 and A is false. The whole
 workspace is left to it. When the call runs streamed, the engine first
-writes d0, d2 and d1 of every Q limb to the workspace, 3n limbs beyond the
-call's own (see the arithmetic specification, section "Multiplication"), and
-the call reads them from there. That call reads no ciphertext that an output
-can meet, so it never copies its input.
+writes d0, d2 and d1 of every Q limb to the workspace (see the arithmetic
+specification, section "Multiplication"), and the call reads them from
+there. With W the call's own workspace limbs (section "Workspace of a
+call"), limb j of d0 is at ``ws_addr + (W + j)*LB``, of d2 at
+``ws_addr + (W + n + j)*LB`` and of d1 at ``ws_addr + (W + 2*n + j)*LB``, so
+the call needs W + 3n limbs, and step 4 of the order of the tries compares
+that figure with ws_size. The call's input is in the workspace, which no
+output may meet (see the table of meeting requests), so it never copies
+its input.
 
 Workspace of a job
 ~~~~~~~~~~~~~~~~~~
@@ -1238,6 +1250,8 @@ ROTSUM output over its input (ct_in)               Every output is computed from
 MUL output over A or B                             The product of the inputs as they were when the job started. Every
                                                    input limb is read before the first output limb is written.
 MUL with ct_b equal to ct_in                       A square. The header and every limb of the input are read once.
+Any object of a job over its workspace             Not checked. The outputs are undefined, and a directory entry,
+                                                   header or key that the job overwrites can also change its code.
 ROTSUM outputs over each other                     The job runs as usual. Each beat that two outputs share holds that
                                                    beat of one of them (order is free), except that the headers are
                                                    written after every data write of the job, so a header wins over

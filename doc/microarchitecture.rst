@@ -1104,8 +1104,12 @@ Resident and spilled
 
 In these placements the key-switch expander's load phase makes the tensor
 step. For each Q limb j it loads a0[j] and a1[j] from A at A's own offsets,
-and b0[j] and b1[j] from B (none for a square), into the first four slots of
-the key ring, which the call does not use before its first key block. It
+and b0[j] and b1[j] from B (none for a square), into the first two entries of
+both sets of the key ring (a0 and b0 in set 0, a1 and b1 in set 1), which the
+call does not use before its first key block. Each load names the ring region
+that a key load into the same entry names, so the first key blocks wait for
+the last tensor step's reads, also when F = 2 and the two sets are the only
+four slots of the ring. It
 then emits LOP_TENSOR1 into d1[j] and LOP_TENSOR0 into c0[j] and c1[j], so
 d0 and d2 take the places of c0 and c1, and then the prep of limb j: d2
 times its digit hat inverse and the inverse transform into the coefficient
@@ -1134,7 +1138,9 @@ each Q limb j it loads the four input limbs into the two accumulator slots
 and the two store staging slots, emits LOP_TENSOR1 into the d1 slot and
 LOP_TENSOR0 in place, and stores d0[j], d2[j] and d1[j]. The three pools form
 one object of 3n limbs after the call's own workspace limbs, d0 and d2 laid
-out as c0 and c1 of a ciphertext at level ℓ and d1 after them. The streamed
+out as the limbs of c0 and c1 of a ciphertext at level ℓ (with no header) and
+d1 after them, at the addresses that the interface document gives (section
+"Multiplication jobs"). The streamed
 call then takes that object as its input, loads d1[j] into its d1 slot on
 each Q limb, and otherwise runs as described above. The stores name the
 workspace region of the object as their destination and the call's loads

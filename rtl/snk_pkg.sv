@@ -97,8 +97,8 @@ package snk_pkg;
     LOP_SUBMULC = 4'd7,   // d = (sigma(a) - b) * k
     LOP_ADDC    = 4'd8,   // d = sigma(a) + k
     LOP_NEG     = 4'd9,   // d = -sigma(a)
-    LOP_TENSOR0 = 4'd10,  // d0 = a0 * b0, d1 = a1 * b1, from src 0, 1, 2, 3
-    LOP_TENSOR1 = 4'd11   // d0 = a0 * b1 + a1 * b0
+    LOP_TENSOR0 = 4'd10,  // dst0 = a0 * b0 (d0), dst1 = a1 * b1 (d2); src a0, b0, a1, b1
+    LOP_TENSOR1 = 4'd11   // dst0 = a0 * b1 + a1 * b0 (d1)
   } lane_op_e;
 
   // Base converter operations
