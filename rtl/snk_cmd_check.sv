@@ -31,6 +31,8 @@ module snk_cmd_check
   localparam int unsigned FlagDepthwise = 1;
   localparam logic [7:0] ConvFlags = 8'h03;
   localparam logic [7:0] RotsumFlags = 8'h05;
+  localparam logic [7:0] MulFlags = 8'h05;
+  localparam int unsigned GeometryBits = 8 * 16;
 
   localparam int unsigned AddrBits = 40;
 
@@ -78,8 +80,11 @@ module snk_cmd_check
   typedef struct packed {
     logic            is_conv;
     logic            is_rotsum;
+    logic            is_mul;
     logic            conv_flags_bad;
     logic            rotsum_flags_bad;
+    logic            mul_flags_bad;
+    logic            geometry_set;
     logic            reserved_bad;
     logic            mask_set;
     logic            dims_pow2;
@@ -112,8 +117,11 @@ module snk_cmd_check
   always_comb begin
     facts_d.is_conv = opcode == DescOpConv;
     facts_d.is_rotsum = opcode == DescOpRotSum;
+    facts_d.is_mul = opcode == DescOpMul;
     facts_d.conv_flags_bad = (flags & ~ConvFlags) != '0;
     facts_d.rotsum_flags_bad = (flags & ~RotsumFlags) != '0;
+    facts_d.mul_flags_bad = (flags & ~MulFlags) != '0;
+    facts_d.geometry_set = in_desc[DescHeight+:GeometryBits] != '0;
     facts_d.reserved_bad = (in_desc[DescReserved0+:16] != '0) ||
         (in_desc[DescReserved1+:32] != '0) || (in_desc[DescReserved2+:8] != '0);
     facts_d.mask_set = in_desc[DescMask+:AddrBits] != '0;
@@ -157,6 +165,7 @@ module snk_cmd_check
   // Stage two: ranges that need sums of the logs
   logic            conv_bad;
   logic            rotsum_bad;
+  logic            mul_bad;
   logic [LogW+1:0] log_in_slots;
   logic [LogW+1:0] log_out_slots;
   logic            align_bad;
@@ -192,12 +201,14 @@ module snk_cmd_check
 
   assign rotsum_bad = facts_q.rotsum_flags_bad || facts_q.mask_set || !facts_q.rotations_ok ||
       !facts_q.outputs_ok;
+  assign mul_bad = facts_q.mul_flags_bad || facts_q.mask_set || facts_q.geometry_set;
   assign align_bad = facts_q.addr_unaligned || (facts_q.is_rotsum && facts_q.strides_unaligned);
 
   always_comb begin
     code = ERR_NONE;
-    if (facts_q.reserved_bad || !(facts_q.is_conv || facts_q.is_rotsum) ||
-        (facts_q.is_conv && conv_bad) || (facts_q.is_rotsum && rotsum_bad)) begin
+    if (facts_q.reserved_bad || !(facts_q.is_conv || facts_q.is_rotsum || facts_q.is_mul) ||
+        (facts_q.is_conv && conv_bad) || (facts_q.is_rotsum && rotsum_bad) ||
+        (facts_q.is_mul && mul_bad)) begin
       code = ERR_DESC;
     end else if (align_bad) begin
       code = ERR_ALIGN;

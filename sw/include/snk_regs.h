@@ -104,6 +104,7 @@
 /* Descriptor opcodes and flags */
 #define SNK_OP_CONV 0x01u
 #define SNK_OP_ROTSUM 0x02u
+#define SNK_OP_MUL 0x03u
 #define SNK_FLAG_IRQ 0x01u
 #define SNK_FLAG_DEPTHWISE 0x02u
 #define SNK_FLAG_RESCALE 0x04u
@@ -119,6 +120,7 @@
 #define SNK_DESC_CT_IN 38u
 #define SNK_DESC_CT_OUT 43u
 #define SNK_DESC_WEIGHT 48u
+#define SNK_DESC_CT_B 48u /* MUL: input B in the weight field */
 #define SNK_DESC_WS_ADDR 53u
 #define SNK_DESC_MASK 58u
 #define SNK_DESC_RESERVED2 63u /* u8, 0 */
@@ -141,6 +143,8 @@
 #define SNK_DESC_ROTSUM_W_STRIDE 16u   /* u32 */
 #define SNK_ROTSUM_MAX_ROTATIONS 64u
 #define SNK_ROTSUM_MAX_OUTPUTS 64u
+
+/* MUL geometry: bytes 8 to 23 reserved, 0 */
 
 /* Completion record byte offsets */
 #define SNK_REC_TAG 0u     /* u32 */
@@ -170,10 +174,14 @@
 #define SNK_KEY_DNUM 4u    /* u8 */
 #define SNK_KEY_TOP 5u     /* u8 */
 #define SNK_KEY_SPECIAL 6u /* u8 */
+#define SNK_KEY_FLAGS 7u   /* u8 */
+#define SNK_KEY_FLAG_RELIN 0x01u
 
 /* Key directory entry */
 #define SNK_KEYDIR_ENTRY_BYTES 16u
 #define SNK_KEYDIR_GALOIS 0u /* u32 */
+#define SNK_KEYDIR_FLAGS 4u  /* u32 */
+#define SNK_KEYDIR_FLAG_RELIN 0x01u
 #define SNK_KEYDIR_KEY 8u    /* u64 */
 
 /* Context header and sections */

@@ -712,6 +712,22 @@ module tb;
     return desc;
   endfunction
 
+  function automatic logic [511:0] make_mul(input int unsigned tag, input bit irq_flag,
+                                            input bit rescale_flag = 1'b1);
+    logic [511:0] desc = '0;
+    put_field(desc, 0, 1, 8'h03);
+    put_field(desc, 1, 1, (irq_flag ? 1 : 0) + (rescale_flag ? 4 : 0));
+    put_field(desc, 4, 4, tag);
+    put_field(desc, 24, 4, 32'h0040_0000);
+    put_field(desc, 28, 5, 40'h01_0000_0000);
+    put_field(desc, 33, 5, 40'h01_0001_0000);
+    put_field(desc, 38, 5, 40'h02_0000_0000);
+    put_field(desc, 43, 5, 40'h03_0000_0000);
+    put_field(desc, 48, 5, 40'h04_0000_0000);
+    put_field(desc, 53, 5, 40'h05_0000_0000);
+    return desc;
+  endfunction
+
   task automatic setup_ring(input int unsigned size);
     write_ok(RegCtrl, 0);
     write_ok(RegRingBaseLo, RingBase[31:0]);
@@ -1013,6 +1029,91 @@ module tb;
     run_failure(bad, ERR_NONE, ERR_CAPACITY, 1'b0);
     bad = make_conv(0, 0);
     run_failure(bad, ERR_NONE, ERR_AXI_RD, 1'b0);
+  endtask
+
+  // MUL descriptors: only IRQ and RESCALE, every geometry byte reserved, no mask
+  task automatic test_mul();
+    err_e failure;
+    int unsigned first;
+    int unsigned taken;
+    logic [511:0] desc;
+    setup_ring(32);
+    write_ok(RegIrqEnable, 32'h3);
+    write_ok(RegCtrl, CtrlEnable);
+
+    // Legal ones, each with one header at ct_out: both flags, neither, a square, output over A
+    first = sw_tail;
+    taken = headers_written;
+    put_entry(make_mul(next_tag, 1'b1), ERR_NONE);
+    next_tag++;
+    put_entry(make_mul(next_tag, 1'b0, 1'b0), ERR_NONE);
+    next_tag++;
+    desc = make_mul(next_tag, 1'b0);
+    put_field(desc, 48, 5, 40'h02_0000_0000);
+    put_entry(desc, ERR_NONE);
+    next_tag++;
+    desc = make_mul(next_tag, 1'b1);
+    put_field(desc, 43, 5, 40'h02_0000_0000);
+    put_entry(desc, ERR_NONE);
+    next_tag++;
+    doorbell();
+    wait_idle();
+    check_records(first, sw_tail, 1'b0, failure);
+    check(failure == ERR_NONE, "legal MUL jobs succeed");
+    check(headers_written - taken == 4, $sformatf(
+          "four MUL jobs wrote %0d headers", headers_written - taken));
+
+    // Flags of other opcodes and unknown flag bits
+    desc = make_mul(0, 1'b1);
+    desc[15:8] = 8'h07;
+    run_failure(desc, ERR_DESC, ERR_NONE, 1'b0);
+    desc = make_mul(0, 1'b0);
+    desc[15:8] = 8'h08;
+    run_failure(desc, ERR_DESC, ERR_NONE, 1'b0);
+    desc = make_mul(0, 1'b0);
+    desc[15:8] = 8'h84;
+    run_failure(desc, ERR_DESC, ERR_NONE, 1'b1);
+
+    // Each geometry byte alone, with a value that a ROTSUM or CONV would take
+    for (int index = 8; index < 24; index++) begin
+      desc = make_mul(0, 1'b0);
+      put_field(desc, index, 1, (index % 2 == 0) ? 8'h01 : 8'h40);
+      run_failure(desc, ERR_DESC, ERR_NONE, index % 5 == 0);
+    end
+
+    // Mask, reserved bytes, and DESC ahead of ALIGN
+    desc = make_mul(0, 1'b0);
+    put_field(desc, 58, 5, 40'h06_0000_0000);
+    run_failure(desc, ERR_DESC, ERR_NONE, 1'b0);
+    desc = make_mul(0, 1'b0);
+    put_field(desc, 62, 1, 8'h80);
+    run_failure(desc, ERR_DESC, ERR_NONE, 1'b0);
+    desc = make_mul(0, 1'b0);
+    put_field(desc, 3, 1, 8'h01);
+    run_failure(desc, ERR_DESC, ERR_NONE, 1'b0);
+    desc = make_mul(0, 1'b0);
+    put_field(desc, 63, 1, 8'h01);
+    run_failure(desc, ERR_DESC, ERR_NONE, 1'b0);
+    desc = make_mul(0, 1'b0);
+    put_field(desc, 12, 1, 8'h04);
+    put_field(desc, 48, 1, 8'h04);
+    run_failure(desc, ERR_DESC, ERR_NONE, 1'b0);
+
+    // Every address field and ws_size is judged by ALIGN, ct_b included
+    desc = make_mul(0, 1'b0);
+    put_field(desc, 48, 1, 8'h08);
+    run_failure(desc, ERR_ALIGN, ERR_NONE, 1'b0);
+    desc = make_mul(0, 1'b1);
+    put_field(desc, 38, 1, 8'h01);
+    run_failure(desc, ERR_ALIGN, ERR_NONE, 1'b1);
+    desc = make_mul(0, 1'b0);
+    put_field(desc, 24, 1, 8'h20);
+    run_failure(desc, ERR_ALIGN, ERR_NONE, 1'b0);
+
+    // Codes of the sequencer pass through
+    run_failure(make_mul(0, 1'b0), ERR_NONE, ERR_LEVEL, 1'b0);
+    run_failure(make_mul(0, 1'b0, 1'b0), ERR_NONE, ERR_KEYDIR, 1'b0);
+    run_failure(make_mul(0, 1'b1), ERR_NONE, ERR_CAPACITY, 1'b1);
   endtask
 
   // Abort of a running job with a queue behind it, and abort while idle
@@ -1423,6 +1524,7 @@ module tb;
     ready_percent = 70;
     max_latency   = 12;
     test_reset_in_traffic();
+    test_mul();
 
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED (%0d checks)", checks);
