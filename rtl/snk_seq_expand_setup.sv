@@ -1,5 +1,5 @@
 // Job setup of the expander. We walk the control reads of one job in a fixed
-// order (context header, input header, prime table, key directory, key
+// order (context header, input headers, prime table, key directory, key
 // headers, first weight header, conversion directory and level constants),
 // fill the prime table, the key directory RAM and the constant RAM, and derive
 // the job shape that the plan and the sub-expanders use. A layer stops after
@@ -70,6 +70,8 @@ module snk_seq_expand_setup
     SuCtxRsp,
     SuCtReq,
     SuCtRsp,
+    SuCtBReq,
+    SuCtBRsp,
     SuPrimeReq,
     SuPrimeRsp,
     SuLevel,
@@ -93,7 +95,7 @@ module snk_seq_expand_setup
     SuDone
   } su_state_e;
 
-  // Descriptor fields of ROTSUM
+  // Descriptor fields of ROTSUM and MUL
   logic [         7:0] opcode;
   logic                rescale_flag;
   logic [        15:0] desc_rotations;
@@ -105,8 +107,10 @@ module snk_seq_expand_setup
   logic [AxiAddrW-1:0] ct_in_addr;
   logic [AxiAddrW-1:0] ct_out_addr;
   logic [AxiAddrW-1:0] weight_addr;
+  logic [AxiAddrW-1:0] ct_b_addr;
 
   logic                layer;
+  logic                mul;
 
   assign opcode = desc[DescOpcode+:8];
   assign layer = (opcode == DescOpConv);
@@ -120,6 +124,8 @@ module snk_seq_expand_setup
   assign ct_in_addr = desc[DescCtIn+:AxiAddrW];
   assign ct_out_addr = desc[DescCtOut+:AxiAddrW];
   assign weight_addr = desc[DescWeight+:AxiAddrW];
+  assign ct_b_addr = desc[DescCtB+:AxiAddrW];
+  assign mul = (opcode == DescOpMul);
 
   su_state_e                state;
   logic      [  CountW-1:0] count;
@@ -131,6 +137,8 @@ module snk_seq_expand_setup
   logic      [  CountW-1:0] dnum;
   logic      [  CountW-1:0] num_primes;
   logic      [  CountW-1:0] remaining;
+  logic      [  CountW-1:0] a_limbs;
+  logic      [  CountW-1:0] b_limbs;
   logic      [AxiAddrW-1:0] levels_addr;
   logic      [AxiAddrW-1:0] conv_dir_addr;
   logic      [AxiAddrW-1:0] conv_level_addr;
@@ -186,7 +194,8 @@ module snk_seq_expand_setup
 
   always_comb begin
     case (state)
-      SuCtxReq, SuCtReq, SuPrimeReq, SuDirReq, SuKeyReq, SuWeightReq, SuConvReq, SuConstReq:
+      SuCtxReq, SuCtReq, SuCtBReq, SuPrimeReq, SuDirReq, SuKeyReq, SuWeightReq, SuConvReq,
+          SuConstReq:
       read_request = 1'b1;
       default: read_request = 1'b0;
     endcase
@@ -198,7 +207,8 @@ module snk_seq_expand_setup
   assign rd.req_valid = read_request;
   assign rd.req_addr = multi_request ? read_addr + (AxiAddrW'(count) << 6) : read_addr;
   assign rd.req_beats = multi_request ? 12'd1 : read_beats;
-  assign rd.rsp_ready = (state == SuCtxRsp) || (state == SuCtRsp) || (state == SuPrimeRsp) ||
+  assign rd.rsp_ready = (state == SuCtxRsp) || (state == SuCtRsp) || (state == SuCtBRsp) ||
+      (state == SuPrimeRsp) ||
       (multi && !held) || (state == SuKeyRsp) || (state == SuWeightRsp);
 
   // Prime table fill
@@ -220,8 +230,12 @@ module snk_seq_expand_setup
 
   // Key directory, written from its beats and read back for the key header checks
   logic [31:0] dir_galois_raw;
+  logic        dir_relin;
+  logic        key_relin;
 
   assign dir_galois_raw = entry_data[KeydirEntryW*sub+KeydirGalois+:32];
+  assign dir_relin = entry_data[KeydirEntryW*sub+KeydirFlagRelin];
+  assign key_relin = rd.rsp_data[KeyFlagRelin];
   assign conv_words = entry_data[ConvEntryW*sub+ConvWords+:32];
   assign dir_en = ((state == SuDirRsp) && entry_valid && dir_entry_index < cfg.rotations) ||
       (state == SuKeyFetch) || (state == SuDirFill);
@@ -255,6 +269,15 @@ module snk_seq_expand_setup
       (ctx_dnum > 8'(MaxDigits)) || (16'(ctx_alpha) * 16'(ctx_dnum) < 16'(ctx_num_q)) ||
       ((16'(ctx_alpha) - 16'd1) * 16'(ctx_dnum) >= 16'(ctx_num_q));
 
+  // Input header fields
+  logic [          7:0] ct_level;
+  logic [LogScaleW-1:0] ct_scale;
+  logic                 ct_bad;
+
+  assign ct_level = rd.rsp_data[CtLevel+:8];
+  assign ct_scale = rd.rsp_data[CtScale+:LogScaleW];
+  assign ct_bad   = (rd.rsp_data[CtLogN+:8] != 8'(cfg.log_n)) || (ct_level >= 8'(cfg.num_q_top));
+
   // Bytes of whole limbs at N * 4.5 bytes a limb
   function automatic logic [AxiAddrW-1:0] limbs_bytes(input logic [9:0] limbs,
                                                       input logic [LogNW-1:0] log_n);
@@ -281,6 +304,8 @@ module snk_seq_expand_setup
       dnum <= '0;
       num_primes <= '0;
       remaining <= '0;
+      a_limbs <= '0;
+      b_limbs <= '0;
       levels_addr <= '0;
       conv_dir_addr <= '0;
       conv_level_addr <= '0;
@@ -365,6 +390,9 @@ module snk_seq_expand_setup
           cfg.keyed_mask <= '0;
           cfg.rescale <= rescale_flag && !layer;
           cfg.unit_weight <= 1'b0;
+          cfg.mul <= 1'b0;
+          cfg.square <= 1'b0;
+          cfg.ct_b_addr <= ct_b_addr;
           cfg.ws_in <= '0;
           cfg.ws_out <= '0;
           cfg.ws_out_streamed <= '0;
@@ -378,9 +406,24 @@ module snk_seq_expand_setup
           read_addr <= ctx_addr;
           read_beats <= 12'd1;
           state <= SuCtxReq;
-          if ((opcode != DescOpRotSum && !layer) || (!layer && (desc_rotations == '0 ||
-              desc_rotations > 16'(MaxRotations) || desc_outputs == '0 ||
-              desc_outputs > 16'(MaxOutputs)))) begin
+
+          // A MUL is one call with a single term of unit weight
+          if (mul) begin
+            cfg.rotations <= CountW'(1);
+            cfg.outputs <= CountW'(1);
+            cfg.after <= 1'b0;
+            cfg.inner_outputs <= CountW'(1);
+            cfg.unit_weight <= 1'b1;
+            cfg.mul <= 1'b1;
+            cfg.square <= (ct_b_addr == ct_in_addr);
+            cfg.weight_addr <= '0;
+            cfg.out_stride <= '0;
+            cfg.weight_rot_stride <= '0;
+          end
+
+          if ((opcode != DescOpRotSum && !layer && !mul) || (!layer && !mul &&
+              (desc_rotations == '0 || desc_rotations > 16'(MaxRotations) ||
+              desc_outputs == '0 || desc_outputs > 16'(MaxOutputs)))) begin
             error <= ERR_DESC;
             state <= SuDone;
           end
@@ -415,13 +458,40 @@ module snk_seq_expand_setup
           if (rsp_fire) begin
             cfg.level <= CountW'(rd.rsp_data[CtLevel+:8]);
             cfg.num_q <= CountW'(rd.rsp_data[CtLevel+:8]) + 1'b1;
-            in_log_scale <= rd.rsp_data[CtScale+:LogScaleW];
+            in_log_scale <= (cfg.mul && cfg.square) ? ct_scale << 1 : ct_scale;
+            a_limbs <= CountW'(ct_level) + 1'b1;
+            b_limbs <= CountW'(ct_level) + 1'b1;
           end
           if (read_done) begin
             count <= '0;
             read_addr <= ctx_addr + AxiAddrW'(HeaderBytes);
             read_beats <= 12'(num_primes);
             conv_dir_addr <= levels_addr + ((AxiAddrW'(cfg.num_q_top) * AxiAddrW'(num_primes)) << 5);
+            state <= SuPrimeReq;
+            if (cfg.mul && !cfg.square) begin
+              read_addr <= cfg.ct_b_addr;
+              read_beats <= 12'd1;
+              state <= SuCtBReq;
+            end
+          end
+        end
+
+        // B of a MUL, whose job level is the lower of the two
+        SuCtBReq: if (rd.req_ready) state <= SuCtBRsp;
+
+        SuCtBRsp: begin
+          if (rsp_fire) begin
+            if (CountW'(ct_level) < cfg.level) begin
+              cfg.level <= CountW'(ct_level);
+              cfg.num_q <= CountW'(ct_level) + 1'b1;
+            end
+            in_log_scale <= in_log_scale + ct_scale;
+            b_limbs <= CountW'(ct_level) + 1'b1;
+          end
+          if (read_done) begin
+            count <= '0;
+            read_addr <= ctx_addr + AxiAddrW'(HeaderBytes);
+            read_beats <= 12'(num_primes);
             state <= SuPrimeReq;
           end
         end
@@ -470,7 +540,8 @@ module snk_seq_expand_setup
 
         // Rotation sums expect each entry as it stands, so only its range is checked
         SuDirRsp: begin
-          if (entry_valid && dir_entry_index < cfg.rotations && dir_galois_raw != 32'd1) begin
+          if (entry_valid && dir_entry_index < cfg.rotations &&
+              (dir_galois_raw != 32'd1 || cfg.mul)) begin
             if (!cfg.has_keyed) begin
               cfg.first_keyed <= dir_entry_index;
             end
@@ -504,7 +575,7 @@ module snk_seq_expand_setup
           if (layer && dir_rdata.galois != expected) begin
             error <= ERR_KEYDIR;
             state <= SuDone;
-          end else if (dir_rdata.galois != GaloisW'(1)) begin
+          end else if (dir_rdata.galois != GaloisW'(1) || cfg.mul) begin
             state <= SuKeyReq;
           end else if (count == cfg.rotations - 1'b1) begin
             read_addr <= cfg.weight_addr;
@@ -620,6 +691,8 @@ module snk_seq_expand_setup
             cfg.key_stride <= limbs_bytes(10'(num_primes), cfg.log_n);
             cfg.key_special_offset <= limbs_bytes(10'(cfg.num_q_top), cfg.log_n);
             cfg.out_poly_bytes <= limbs_bytes(10'(cfg.num_q), cfg.log_n);
+            cfg.a_poly_bytes <= limbs_bytes(10'(a_limbs), cfg.log_n);
+            cfg.b_poly_bytes <= limbs_bytes(10'(b_limbs), cfg.log_n);
             cfg.weight_out_stride <= '0;
           end else if (rotation_bits[count[2:0]-1'b1]) begin
             cfg.weight_out_stride <= cfg.weight_out_stride +
@@ -655,17 +728,22 @@ module snk_seq_expand_setup
       next_error = ERR_AXI_RD;
     end else if (state == SuCtxRsp && rsp_fire && ctx_bad) begin
       next_error = ERR_DESC;
-    end else if (state == SuCtRsp && rsp_fire &&
-                 (rd.rsp_data[CtLogN+:8] != 8'(cfg.log_n) || rd.rsp_data[CtLevel+:8] >= 8'(cfg.num_q_top))) begin
+    end else if ((state == SuCtRsp || state == SuCtBRsp) && rsp_fire && ct_bad) begin
       next_error = ERR_DESC;
-    end else if (state == SuCtRsp && rsp_fire && cfg.rescale && rd.rsp_data[CtLevel+:8] == '0) begin
+    end else if (state == SuCtRsp && rsp_fire && cfg.rescale && !(cfg.mul && !cfg.square) &&
+                 ct_level == '0) begin
+      next_error = ERR_LEVEL;
+    end else if (state == SuCtBRsp && rsp_fire && cfg.rescale &&
+                 (ct_level == '0 || cfg.level == '0)) begin
       next_error = ERR_LEVEL;
     end else if (state == SuCtRsp && rsp_fire && layer && rd.rsp_data[CtLevel+:8] < 8'd2) begin
       next_error = ERR_LEVEL;
     end else if (state == SuDirRsp && entry_valid && dir_entry_index < cfg.rotations &&
-                 (!dir_galois_raw[0] || (dir_galois_raw >> (cfg.log_n + 1'b1)) != '0)) begin
+                 (!dir_galois_raw[0] || (dir_galois_raw >> (cfg.log_n + 1'b1)) != '0 ||
+                  dir_relin != cfg.mul || (cfg.mul && dir_galois_raw != 32'd1))) begin
       next_error = ERR_KEYDIR;
-    end else if (state == SuKeyRsp && rsp_fire && rd.rsp_data[KeyGalois+:32] != 32'(key_galois)) begin
+    end else if (state == SuKeyRsp && rsp_fire &&
+                 (rd.rsp_data[KeyGalois+:32] != 32'(key_galois) || key_relin != cfg.mul)) begin
       next_error = ERR_KEYDIR;
     end else if (state == SuWeightRsp && rsp_fire && (rd.rsp_data[PtLogN+:8] != 8'(cfg.log_n) ||
                                                       rd.rsp_data[PtQLimbs+:8] != 8'(cfg.num_q) ||
