@@ -193,13 +193,17 @@ static void error_poly(const snk_ctx_t *ctx, snk_rng_t *rng, snk_poly_t *p) {
   free(e);
 }
 
-/* b_d = -a_d*s + e_d + P*G_d*sigma_g(s) on every prime, G_d being 1 on digit d's Q primes */
-void snk_keygen(const snk_ctx_t *ctx, snk_rng_t *rng, const snk_secret_t *sk, uint32_t galois,
-                snk_key_t *key) {
+/*
+ * b_d = -a_d*s + e_d + P*G_d*t on every prime, G_d being 1 on digit d's Q primes, where t is
+ * sigma_g(s) for a rotation key and s^2 for the relinearization key
+ */
+static void keygen(const snk_ctx_t *ctx, snk_rng_t *rng, const snk_secret_t *sk, uint32_t galois,
+                   int relin, snk_key_t *key) {
   int n = ctx->n;
   int idx[SNK_MAX_PRIMES];
   uint64_t *rot = (uint64_t *)malloc(sizeof(uint64_t) * n);
   key->galois = galois;
+  key->relin = relin;
   for (int j = 0; j < ctx->nprimes; j++) idx[j] = j;
   for (int d = 0; d < ctx->dnum; d++) {
     snk_poly_alloc(ctx, &key->a[d], ctx->nprimes, idx);
@@ -217,12 +221,26 @@ void snk_keygen(const snk_ctx_t *ctx, snk_rng_t *rng, const snk_secret_t *sk, ui
       int in_digit = j <= ctx->top && j / ctx->alpha == d;
       if (in_digit) {
         uint64_t pmod = snk_lconst(ctx, ctx->top, j, 1);
-        snk_auto_eval(ctx, galois, s, rot);
+        if (relin) {
+          for (int k = 0; k < n; k++) rot[k] = snk_mulmod(s[k], s[k], p);
+        } else {
+          snk_auto_eval(ctx, galois, s, rot);
+        }
         for (int k = 0; k < n; k++) b[k] = snk_addmod(b[k], snk_mulmod(pmod, rot[k], p), p->q);
       }
     }
   }
   free(rot);
+}
+
+void snk_keygen(const snk_ctx_t *ctx, snk_rng_t *rng, const snk_secret_t *sk, uint32_t galois,
+                snk_key_t *key) {
+  keygen(ctx, rng, sk, galois, 0, key);
+}
+
+void snk_keygen_relin(const snk_ctx_t *ctx, snk_rng_t *rng, const snk_secret_t *sk,
+                      snk_key_t *key) {
+  keygen(ctx, rng, sk, 1, 1, key);
 }
 
 void snk_encrypt(const snk_ctx_t *ctx, snk_rng_t *rng, const snk_secret_t *sk, const snk_pt_t *pt,
@@ -287,4 +305,48 @@ void snk_decrypt(const snk_ctx_t *ctx, const snk_secret_t *sk, const snk_ct_t *c
   snk_decrypt_coeff(ctx, sk, ct, coeff);
   snk_decode(ctx, coeff, exp2(snk_scale_value(ct->scale)), z);
   free(coeff);
+}
+
+/*
+ * Decryption from up to three limbs, for a product before its rescale, whose coefficients
+ * reach the scale 2^72 and no longer fit the two-limb form
+ */
+void snk_decrypt_wide(const snk_ctx_t *ctx, const snk_secret_t *sk, const snk_ct_t *ct,
+                      snk_cplx_t *z) {
+  int n = ctx->n;
+  int limbs = ct->level + 1 < 3 ? ct->level + 1 : 3;
+  uint64_t *v[3];
+  for (int j = 0; j < limbs; j++) {
+    const snk_prime_t *p = &ctx->pr[j];
+    v[j] = (uint64_t *)malloc(sizeof(uint64_t) * n);
+    const uint64_t *c0 = snk_limb(ctx, &ct->c[0], j);
+    const uint64_t *c1 = snk_limb(ctx, &ct->c[1], j);
+    const uint64_t *s = snk_limb(ctx, &sk->eval, j);
+    for (int k = 0; k < n; k++) v[j][k] = snk_addmod(c0[k], snk_mulmod(c1[k], s[k], p), p->q);
+    snk_ntt_inv(ctx, j, v[j]);
+  }
+
+  /* Garner: x = v_0 + q_0*(t_1 + q_1*t_2) */
+  u128 modulus = 1;
+  uint64_t inv[3] = {0, 0, 0};
+  for (int j = 0; j < limbs; j++) {
+    inv[j] = snk_invmod((uint64_t)(modulus % ctx->pr[j].q), ctx->pr[j].q);
+    modulus *= ctx->pr[j].q;
+  }
+  double *coeff = (double *)calloc(n, sizeof(double));
+  for (int k = 0; k < n; k++) {
+    u128 x = v[0][k];
+    u128 base = ctx->pr[0].q;
+    for (int j = 1; j < limbs; j++) {
+      uint64_t q = ctx->pr[j].q;
+      uint64_t have = (uint64_t)(x % q);
+      uint64_t t = (uint64_t)((u128)snk_submod(v[j][k], have, q) * inv[j] % q);
+      x += base * t;
+      base *= q;
+    }
+    coeff[k] = x > modulus / 2 ? -(double)(modulus - x) : (double)x;
+  }
+  snk_decode(ctx, coeff, exp2(snk_scale_value(ct->scale)), z);
+  free(coeff);
+  for (int j = 0; j < limbs; j++) free(v[j]);
 }

@@ -32,6 +32,14 @@ typedef struct {
   int bad_header;
   int bad_header_call;
   int after;
+
+  /* MUL: level of B, square, relinearization marks and raw header scales */
+  int level_b;
+  int square;
+  int mark_entry;
+  int mark_key;
+  long long header_scale_a;
+  long long header_scale_b;
   int seed;
   int built;
 
@@ -64,6 +72,8 @@ typedef struct {
   uint32_t *dir;
 
   snk_ct_t in;
+  snk_ct_t in_b;
+  int have_in_b;
   int nweights;
   snk_pt_t *weights;
   int nmasks;
@@ -87,9 +97,12 @@ typedef struct {
   double *ref_w;
   double *ref_out;
   snk_cplx_t *ref_slots;
+  snk_cplx_t *ref_a;
+  snk_cplx_t *ref_b;
 
   snk_image_t im;
   uint64_t addr_desc, addr_ctx, addr_keydir, addr_in, addr_out, addr_weight, addr_mask, addr_ws;
+  uint64_t addr_ct_b;
   uint64_t out_stride, w_stride;
 
   int mismatch[3];
@@ -131,6 +144,11 @@ int snk_model_new(int seed) {
     for (int r = 0; r < MAX_ROT; r++) c->rot[r] = r;
     c->bad_keydir = -1;
     c->after = -1;
+    c->level_b = -1;
+    c->mark_entry = -1;
+    c->mark_key = -1;
+    c->header_scale_a = -1;
+    c->header_scale_b = -1;
     c->ws_size = -1;
     c->out_shift = -1;
     c->lanes = 64;
@@ -163,6 +181,7 @@ void snk_model_free(int h) {
       if (c->actual) free(c->actual[o]);
     }
     snk_ct_free(&c->in);
+    if (c->have_in_b) snk_ct_free(&c->in_b);
     snk_secret_free(&c->sk);
     snk_image_free(&c->im);
     snk_ctx_free(&c->ctx);
@@ -179,6 +198,8 @@ void snk_model_free(int h) {
   free(c->ref_w);
   free(c->ref_out);
   free(c->ref_slots);
+  free(c->ref_a);
+  free(c->ref_b);
   free(c);
   cases[h] = NULL;
 }
@@ -225,6 +246,12 @@ int snk_model_set(int h, const char *name, long long value) {
       {"show_plan", NULL, &c->show_plan},
       {"out_shift", &c->out_shift, NULL},
       {"out_stride", &c->out_stride_set, NULL},
+      {"level_b", NULL, &c->level_b},
+      {"square", NULL, &c->square},
+      {"mark_entry", NULL, &c->mark_entry},
+      {"mark_key", NULL, &c->mark_key},
+      {"header_scale_a", &c->header_scale_a, NULL},
+      {"header_scale_b", &c->header_scale_b, NULL},
   };
   for (size_t i = 0; i < sizeof(table) / sizeof(table[0]); i++) {
     if (strcmp(name, table[i].name)) continue;
@@ -267,6 +294,10 @@ static const snk_key_t *lookup(void *user, uint32_t galois) {
 static void make_keys(snk_case_t *c) {
   c->keys = (snk_key_t *)calloc(c->ndir ? c->ndir : 1, sizeof(snk_key_t));
   c->key_addr = (uint64_t *)calloc(c->ndir ? c->ndir : 1, sizeof(uint64_t));
+  if (c->op == 3) {
+    snk_keygen_relin(&c->ctx, &c->rng, &c->sk, &c->keys[c->nkeys++]);
+    return;
+  }
   for (int i = 0; i < c->ndir; i++) {
     if (c->dir[i] == 1 || lookup(c, c->dir[i])) continue;
     snk_keygen(&c->ctx, &c->rng, &c->sk, c->dir[i], &c->keys[c->nkeys++]);
@@ -430,6 +461,48 @@ static int rotsum_setup(snk_case_t *c) {
   return 0;
 }
 
+/* Random slots of a MUL input, real and imaginary parts in [-1, 1] */
+static snk_cplx_t *random_slots(snk_case_t *c) {
+  snk_cplx_t *z = slots_zero(c);
+  for (int i = 0; i < c->ctx.slots; i++) {
+    double re = snk_rng_uniform(&c->rng, -1.0, 1.0);
+    double im = snk_rng_uniform(&c->rng, -1.0, 1.0);
+    z[i] = snk_cplx(re, im);
+  }
+  return z;
+}
+
+static void encrypt_slots(snk_case_t *c, const snk_cplx_t *z, int level, snk_ct_t *ct) {
+  snk_pt_t pt;
+  snk_pt_encode(&c->ctx, z, exp2(36.0), snk_scale_q16(36.0), level, 0, &pt);
+  snk_encrypt(&c->ctx, &c->rng, &c->sk, &pt, ct);
+  snk_pt_free(&pt);
+}
+
+/*
+ * Inputs A and B of a MUL. A chained A is the earlier case's output, and its message is taken
+ * from its decryption. The header scales only change the metadata.
+ */
+static void mul_setup(snk_case_t *c) {
+  int n = c->ctx.slots;
+  if (c->have_input) {
+    c->ref_a = (snk_cplx_t *)malloc(sizeof(snk_cplx_t) * n);
+    snk_decrypt_wide(&c->ctx, &c->sk, &c->in, c->ref_a);
+  } else {
+    c->ref_a = random_slots(c);
+    encrypt_slots(c, c->ref_a, c->level, &c->in);
+    c->have_input = 1;
+  }
+  if (!c->square) {
+    c->ref_b = random_slots(c);
+    encrypt_slots(c, c->ref_b, c->level_b, &c->in_b);
+    c->have_in_b = 1;
+  }
+  uint64_t mask = (1ull << 48) - 1;
+  if (c->header_scale_a >= 0) c->in.scale = (uint64_t)c->header_scale_a & mask;
+  if (c->header_scale_b >= 0 && c->have_in_b) c->in_b.scale = (uint64_t)c->header_scale_b & mask;
+}
+
 /* Descriptor and image */
 
 static void put_desc(snk_case_t *c) {
@@ -438,7 +511,7 @@ static void put_desc(snk_case_t *c) {
   int flags = c->irq ? 1 : 0;
   snk_image_put_u8(im, d + 0, c->op);
   if (c->op == 1 && c->cv.depthwise) flags |= 2;
-  if (c->op == 2 && c->rescale) flags |= 4;
+  if (c->op != 1 && c->rescale) flags |= 4;
   snk_image_put_u8(im, d + 1, flags);
   snk_image_put_u32(im, d + 4, (uint32_t)c->tag);
   if (c->op == 1) {
@@ -449,7 +522,7 @@ static void put_desc(snk_case_t *c) {
     snk_image_put_u16(im, d + 16, c->cv.gap);
     snk_image_put_u8(im, d + 18, c->cv.kernel);
     snk_image_put_u8(im, d + 19, c->cv.stride);
-  } else {
+  } else if (c->op == 2) {
     snk_image_put_u16(im, d + 8, c->rotations);
     snk_image_put_u16(im, d + 10, c->outputs);
     snk_image_put_u32(im, d + 12, (uint32_t)c->out_stride);
@@ -491,10 +564,22 @@ static void layout(snk_case_t *c) {
     entry_gal[c->bad_keydir] = g == 1 ? 3 : g;
   }
   c->addr_keydir = snk_image_keydir(im, c->ndir, entry_gal, entry_key);
+
+  /* RELIN marks of the entries and key headers, flipped where the case asks */
+  uint8_t *key_header = NULL;
+  if (c->mark_key >= 0 && c->mark_key < c->ndir && entry_key[c->mark_key])
+    key_header = im->data + (entry_key[c->mark_key] - im->base);
+  for (int i = 0; i < c->ndir; i++) {
+    uint32_t flags = (c->op == 3) ^ (i == c->mark_entry);
+    snk_image_put_u32(im, c->addr_keydir + 16 * i + 4, flags);
+    if (c->op == 3) snk_image_put_u64(im, c->addr_keydir + 16 * i + 8, entry_key[i]);
+  }
+  if (key_header) key_header[7] ^= 1;
   free(entry_key);
   free(entry_gal);
 
   c->addr_in = c->chained ? cases[c->after]->addr_out : snk_image_ct(im, ctx, &c->in);
+  if (c->op == 3) c->addr_ct_b = c->square ? c->addr_in : snk_image_ct(im, ctx, &c->in_b);
   c->out_stride = c->out_stride_set > 0 ? (uint64_t)c->out_stride_set : c->out_bytes;
   if (c->out_shift >= 0 && !c->chained) {
     /* Outputs from out_shift bytes past the input, with room reserved behind the input */
@@ -510,6 +595,7 @@ static void layout(snk_case_t *c) {
     if (i == 0) c->addr_weight = a;
   }
   c->w_stride = c->nweights ? snk_pt_bytes(ctx, c->weights[0].level, c->weights[0].special) : 0;
+  if (c->op == 3) c->addr_weight = c->addr_ct_b;
   c->addr_mask = 0;
   for (int i = 0; i < c->nmasks; i++) {
     uint64_t a = snk_image_pt(im, ctx, &c->masks[i]);
@@ -521,20 +607,29 @@ static void layout(snk_case_t *c) {
   put_desc(c);
 }
 
-/* Placeholder input at the case level, for a case that will never run */
+/* Placeholder inputs at the case levels, for a case that will never run */
 static void input_placeholder(snk_case_t *c) {
   snk_cplx_t *z = slots_zero(c);
-  snk_pt_t pt;
-  snk_pt_encode(&c->ctx, z, exp2(36.0), snk_scale_q16(36.0), c->level, 0, &pt);
-  snk_encrypt(&c->ctx, &c->rng, &c->sk, &pt, &c->in);
-  snk_pt_free(&pt);
+  if (!c->have_input) {
+    encrypt_slots(c, z, c->level, &c->in);
+    c->have_input = 1;
+  }
+  if (c->op == 3 && !c->square && !c->have_in_b) {
+    encrypt_slots(c, z, c->level_b, &c->in_b);
+    c->have_in_b = 1;
+  }
   free(z);
-  c->have_input = 1;
+}
+
+/* Level of a MUL job, the lower of its inputs */
+static int mul_level(const snk_case_t *c) {
+  return c->square || c->level < c->level_b ? c->level : c->level_b;
 }
 
 /* Level of the output that the case writes, or would write */
 static int output_level(const snk_case_t *c) {
-  int out_level = c->op == 1 ? c->level - 2 : c->level - (c->rescale ? 1 : 0);
+  int in_level = c->op == 3 ? mul_level(c) : c->level;
+  int out_level = c->op == 1 ? c->level - 2 : in_level - (c->rescale ? 1 : 0);
   return out_level < 0 ? 0 : out_level;
 }
 
@@ -607,10 +702,10 @@ static const char *placement_name(int placement) {
 
 /* One line a call, for logs and for the figures of a test's case */
 static void show_call(int index, const snk_call_t *call, const snk_plan_t *plan, int code) {
-  printf("snk_model: call %d level %d R %d O %d%s%s%s: resident %d spilled %d/%d", index,
+  printf("snk_model: call %d level %d R %d O %d%s%s%s%s: resident %d spilled %d/%d", index,
          call->level, call->rotations, call->outputs, call->unit ? " unit" : "",
-         call->rescale ? " rescale" : "", call->keyed ? " keyed" : "", plan->resident,
-         plan->spilled, plan->spilled_outputs);
+         call->rescale ? " rescale" : "", call->keyed ? " keyed" : "", call->mul ? " mul" : "",
+         plan->resident, plan->spilled, plan->spilled_outputs);
   if (plan->placement == SNK_PLACE_STREAMED || plan->streamed_first)
     printf(" streamed %d (J=1 %d, base %d) J_max %d H %d J %d T_d %d buffers %d copy %d",
            plan->streamed, plan->streamed_first, plan->streamed_base, plan->j_max, plan->groups,
@@ -637,13 +732,14 @@ static int job_capacity(snk_case_t *c, long long ws_size, long long *need, int *
   *failed_call = 1 << 30;
   c->streamed_calls = 0;
 
-  if (c->op == 2) {
-    call.level = c->level;
-    call.rotations = c->rotations;
-    call.outputs = c->outputs;
-    call.unit = 0;
+  if (c->op != 1) {
+    call.level = c->op == 3 ? mul_level(c) : c->level;
+    call.rotations = c->op == 3 ? 1 : c->rotations;
+    call.outputs = c->op == 3 ? 1 : c->outputs;
+    call.unit = c->op == 3;
     call.rescale = c->rescale;
-    call.keyed = keyed_entries(c, 0, c->ndir);
+    call.keyed = c->op == 3 || keyed_entries(c, 0, c->ndir);
+    call.mul = c->op == 3;
     outputs_meet(c, &call.meets, &call.meets_elsewhere);
     status = snk_capacity_call(&build, &c->ctx, &call, ws_size, &plan);
     if (c->show_plan) show_call(0, &call, &plan, status);
@@ -755,6 +851,28 @@ static int first_fault(const snk_case_t *c, int bad_entry) {
   return keydir ? SNK_ERR_KEYDIR : SNK_OK;
 }
 
+/*
+ * First directory entry that the case itself spoils, or ndir: a bad Galois element, a flipped
+ * RELIN mark, or a flipped mark in a key header, which is found at the first entry that names
+ * that key
+ */
+static int case_fault_entry(const snk_case_t *c) {
+  int first = c->ndir;
+  if (c->bad_keydir >= 0 && c->bad_keydir < first) first = c->bad_keydir;
+  if (c->mark_entry >= 0 && c->mark_entry < first) first = c->mark_entry;
+  if (c->mark_key >= 0 && c->mark_key < c->ndir) {
+    int named = c->mark_key;
+    for (int i = 0; i < c->mark_key; i++) {
+      if (c->dir[i] == c->dir[c->mark_key]) {
+        named = i;
+        break;
+      }
+    }
+    if (named < first) first = named;
+  }
+  return first;
+}
+
 /* Room for every spilled pool, unless the test draws the size */
 static long long default_workspace(const snk_case_t *c, long long need) {
   int many = c->op == 1 ? c->cv.groups : c->outputs;
@@ -787,9 +905,16 @@ int snk_model_build(int h) {
   if (!c || c->built) return -1;
   if (c->after >= 0 && chain(c)) return -1;
   if (c->level < 0) c->level = c->top;
-  if (c->log_n < 7 || c->level > c->top || (c->op != 1 && c->op != 2) || (c->base & 63) ||
-      (c->ws_size > 0 && (c->ws_size & 63))) {
+  if (c->level_b < 0 || c->square) c->level_b = c->level;
+  if (c->log_n < 7 || c->level > c->top || c->level_b > c->top || c->op < 1 || c->op > 3 ||
+      (c->base & 63) || (c->ws_size > 0 && (c->ws_size & 63))) {
     fprintf(stderr, "snk_model: case parameters out of range\n");
+    return -1;
+  }
+  if (c->op == 3 && (c->bad_keydir > 0 || c->mark_entry > 0 || c->mark_key > 0 || c->bad_header ||
+                     (c->chained && c->header_scale_a >= 0))) {
+    fprintf(stderr, "snk_model: a MUL has one directory entry, no weight header and, when "
+                    "chained, the earlier output's header\n");
     return -1;
   }
   if (snk_ctx_init(&c->ctx, c->log_n, c->top, c->special, c->dnum)) {
@@ -815,6 +940,12 @@ int snk_model_build(int h) {
       conv_setup(c);
     }
     c->nout = 1;
+  } else if (c->op == 3) {
+    c->ndir = 1;
+    c->dir = (uint32_t *)malloc(sizeof(uint32_t));
+    c->dir[0] = 1;
+    if (desc_ok) mul_setup(c);
+    c->nout = 1;
   } else {
     if (c->rotations < 1 || c->rotations > MAX_ROT || c->outputs < 1 || c->outputs > 64) {
       fprintf(stderr, "snk_model: rotation sum size out of range\n");
@@ -832,17 +963,22 @@ int snk_model_build(int h) {
     if (desc_ok) rotsum_setup(c);
     c->nout = c->outputs;
   }
-  if (!c->have_input) input_placeholder(c);
+  if (c->op != 3 && c->mark_key >= 0 && (c->mark_key >= c->ndir || c->dir[c->mark_key] == 1)) {
+    fprintf(stderr, "snk_model: mark_key must name a keyed entry\n");
+    return -1;
+  }
+  input_placeholder(c);
   make_keys(c);
 
   /* Workspace: the default leaves room; a drawn size can be exactly the need or a beat short */
   long long need = 0;
   int failed_entry = c->ndir;
   int failed_call = 1 << 30;
-  /* A ROTSUM that rescales at level 0 ends with LEVEL when its input header is read, ahead of
-   * its directory, key headers, weight header and CAPACITY (External interface specification,
-   * section "Capacity") */
-  int level_ok = c->op == 1 ? c->level >= 2 : !(c->rescale && c->level == 0);
+  /* A ROTSUM or MUL that rescales at level 0 ends with LEVEL when its input headers are read,
+   * ahead of its directory, key headers, weight header and CAPACITY (External interface
+   * specification, section "Capacity") */
+  int call_level = c->op == 3 ? mul_level(c) : c->level;
+  int level_ok = c->op == 1 ? c->level >= 2 : !(c->rescale && call_level == 0);
   int show_plan = c->show_plan;
   c->show_plan = 0;
   if (desc_ok && level_ok) job_capacity(c, 1ll << 62, &need, &failed_entry, &failed_call);
@@ -873,6 +1009,9 @@ int snk_model_build(int h) {
     c->status = snk_conv_run(ctx, &c->cv, &c->in, w, m, lookup, c, &c->expect[0]);
     free(w);
     free(m);
+  } else if (c->op == 3) {
+    c->status = snk_mul(ctx, &c->in, c->square ? &c->in : &c->in_b, &c->keys[0], c->rescale,
+                        &c->expect[0]);
   } else {
     const snk_pt_t **w = (const snk_pt_t **)malloc(sizeof(snk_pt_t *) * c->nweights);
     for (int i = 0; i < c->nweights; i++) w[i] = &c->weights[i];
@@ -887,10 +1026,7 @@ int snk_model_build(int h) {
   c->failed_call = failed_call;
 
   /* DESC and LEVEL first, then KEYDIR, weight headers and CAPACITY call by call */
-  if (c->status == SNK_OK) {
-    int bad_entry = c->bad_keydir >= 0 && c->bad_keydir < c->ndir ? c->bad_keydir : c->ndir;
-    c->status = first_fault(c, bad_entry);
-  }
+  if (c->status == SNK_OK) c->status = first_fault(c, case_fault_entry(c));
 
   c->out_bytes = snk_ct_bytes(ctx, output_level(c));
   c->expect_bytes = (uint8_t **)calloc(c->nout, sizeof(uint8_t *));
@@ -917,6 +1053,7 @@ int snk_model_predict(int h) {
   snk_case_t t = *c;
   int status = SNK_OK;
   if (t.level < 0) t.level = t.top;
+  if (t.level_b < 0 || t.square) t.level_b = t.level;
   if (snk_ctx_init(&t.ctx, t.log_n, t.top, t.special, t.dnum)) return SNK_ERR_DESC;
   if (!context_fits_build(&t)) status = SNK_ERR_DESC;
   if (t.op == 1) {
@@ -927,6 +1064,11 @@ int snk_model_predict(int h) {
       snk_conv_keydir(&t.ctx, &t.cv, t.dir, t.ndir);
     }
     if (status == SNK_OK && t.level < 2) status = SNK_ERR_LEVEL;
+  } else if (t.op == 3) {
+    t.ndir = 1;
+    t.dir = (uint32_t *)malloc(sizeof(uint32_t));
+    t.dir[0] = 1;
+    if (status == SNK_OK && t.rescale && mul_level(&t) == 0) status = SNK_ERR_LEVEL;
   } else {
     t.ndir = t.rotations < MAX_ROT ? t.rotations : MAX_ROT;
     t.dir = (uint32_t *)malloc(sizeof(uint32_t) * (t.ndir ? t.ndir : 1));
@@ -960,6 +1102,7 @@ long long snk_model_addr(int h, const char *name) {
   if (!strcmp(name, "ct_in")) return (long long)c->addr_in;
   if (!strcmp(name, "ct_out")) return (long long)c->addr_out;
   if (!strcmp(name, "weight")) return (long long)c->addr_weight;
+  if (!strcmp(name, "ct_b")) return (long long)(c->op == 3 ? c->addr_ct_b : c->addr_weight);
   if (!strcmp(name, "mask")) return (long long)c->addr_mask;
   if (!strcmp(name, "ws")) return (long long)c->addr_ws;
   if (!strcmp(name, "end")) return (long long)(c->im.base + c->im.size);
@@ -1020,7 +1163,8 @@ int snk_model_expect_keydir(int h, int entry) {
   snk_case_t *c = get(h);
   if (!c || !c->built || entry < 0 || entry >= c->ndir) return -1;
   if (c->run_status != SNK_OK) return c->run_status;
-  return first_fault(c, entry);
+  int first = case_fault_entry(c);
+  return first_fault(c, entry < first ? entry : first);
 }
 
 int snk_model_expect_level(int h) {
@@ -1136,14 +1280,20 @@ int snk_model_mismatch(int h, int field) {
 static int decode_actual(snk_case_t *c, int out, snk_cplx_t *z) {
   snk_ct_t ct;
   if (snk_ct_read(&c->ctx, c->actual[out], &ct)) return -1;
-  snk_decrypt(&c->ctx, &c->sk, &ct, z);
+  if (c->op == 3) {
+    snk_decrypt_wide(&c->ctx, &c->sk, &ct, z);
+  } else {
+    snk_decrypt(&c->ctx, &c->sk, &ct, z);
+  }
   snk_ct_free(&ct);
   return 0;
 }
 
 double snk_model_decode_error(int h, int out, int max) {
   snk_case_t *c = get(h);
-  if (!c || !c->built || out < 0 || out >= c->nout || c->chained) return -1.0;
+  if (!c || !c->built || out < 0 || out >= c->nout || (c->chained && c->op != 3) ||
+      (c->op == 3 && !c->ref_a))
+    return -1.0;
   int n = c->ctx.slots;
   snk_cplx_t *z = (snk_cplx_t *)malloc(sizeof(snk_cplx_t) * n);
   if (decode_actual(c, out, z)) {
@@ -1169,6 +1319,15 @@ double snk_model_decode_error(int h, int out, int max) {
         }
       }
     }
+  } else if (c->op == 3) {
+    for (int i = 0; i < n; i++) {
+      snk_cplx_t want = snk_cmul(c->ref_a[i], c->square ? c->ref_a[i] : c->ref_b[i]);
+      snk_cplx_t d = snk_csub(z[i], want);
+      double err = hypot(d.re, d.im);
+      sum += err;
+      if (err > worst) worst = err;
+      count++;
+    }
   } else {
     for (int i = 0; i < n; i++) {
       snk_cplx_t d = snk_csub(z[i], c->ref_slots[(size_t)out * n + i]);
@@ -1182,8 +1341,34 @@ double snk_model_decode_error(int h, int out, int max) {
   return max ? worst : sum / (double)count;
 }
 
+/* The input messages and the decoded product of a MUL, one slot a line */
+static int dump_mul(snk_case_t *c, const char *path) {
+  int n = c->ctx.slots;
+  snk_cplx_t *z = (snk_cplx_t *)malloc(sizeof(snk_cplx_t) * n);
+  if (!c->ref_a || decode_actual(c, 0, z)) {
+    free(z);
+    return -1;
+  }
+  FILE *fp = fopen(path, "w");
+  if (!fp) {
+    free(z);
+    return -1;
+  }
+  const snk_cplx_t *b = c->square ? c->ref_a : c->ref_b;
+  fprintf(fp, "snk_mul %d %d %d\n", n, c->square, c->rescale);
+  fprintf(fp, "a %d\n", n);
+  for (int i = 0; i < n; i++) fprintf(fp, "%.17g %.17g\n", c->ref_a[i].re, c->ref_a[i].im);
+  fprintf(fp, "b %d\n", n);
+  for (int i = 0; i < n; i++) fprintf(fp, "%.17g %.17g\n", b[i].re, b[i].im);
+  fprintf(fp, "output %d\n", n);
+  for (int i = 0; i < n; i++) fprintf(fp, "%.17g %.17g\n", z[i].re, z[i].im);
+  free(z);
+  return fclose(fp) ? -1 : 0;
+}
+
 int snk_model_dump(int h, int out, const char *path) {
   snk_case_t *c = get(h);
+  if (c && c->built && c->op == 3 && out == 0) return dump_mul(c, path);
   if (!c || !c->built || c->op != 1 || out != 0) return -1;
   const snk_conv_t *cv = &c->cv;
   int n = c->ctx.slots;

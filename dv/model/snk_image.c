@@ -286,6 +286,7 @@ uint64_t snk_image_key(snk_image_t *im, const snk_ctx_t *ctx, const snk_key_t *k
   snk_image_put_u8(im, base + 4, ctx->dnum);
   snk_image_put_u8(im, base + 5, ctx->top);
   snk_image_put_u8(im, base + 6, ctx->special);
+  snk_image_put_u8(im, base + 7, key->relin ? 1 : 0);
   for (int d = 0; d < ctx->dnum; d++) {
     for (int p = 0; p < 2; p++) {
       const snk_poly_t *poly = p ? &key->a[d] : &key->b[d];

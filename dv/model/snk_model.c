@@ -505,9 +505,13 @@ void snk_ct_add(const snk_ctx_t *ctx, snk_ct_t *acc, const snk_ct_t *b) {
   }
 }
 
-/* Extended terms T_0, T_1 of one rotation */
+/*
+ * Extended terms T_0, T_1 of one rotation. A rotation by 0 without a key takes the short form.
+ * With both_terms the c1 term joins T_1 as the c0 term joins T_0, which is the relinearization
+ * of MUL (g = 1 with the relinearization key).
+ */
 static int rot_terms(const snk_ctx_t *ctx, const snk_ct_t *ct, const snk_poly_t *digits,
-                     uint32_t g, const snk_key_t *key, snk_poly_t *term) {
+                     uint32_t g, const snk_key_t *key, int both_terms, snk_poly_t *term) {
   int n = ctx->n;
   int l = ct->level;
   int ndig = num_digits(ctx, l);
@@ -520,7 +524,7 @@ static int rot_terms(const snk_ctx_t *ctx, const snk_ct_t *ct, const snk_poly_t 
     uint64_t *t0 = snk_limb(ctx, &term[0], li);
     uint64_t *t1 = snk_limb(ctx, &term[1], li);
     uint64_t pmod = prime <= ctx->top ? snk_lconst(ctx, l, prime, 1) : 0;
-    if (g == 1) {
+    if (g == 1 && !key) {
       if (prime <= l) {
         const uint64_t *c0 = snk_limb(ctx, &ct->c[0], prime);
         const uint64_t *c1 = snk_limb(ctx, &ct->c[1], prime);
@@ -543,6 +547,10 @@ static int rot_terms(const snk_ctx_t *ctx, const snk_ct_t *ct, const snk_poly_t 
     if (prime <= l) {
       snk_auto_eval(ctx, g, snk_limb(ctx, &ct->c[0], prime), tmp);
       for (int t = 0; t < n; t++) t0[t] = snk_addmod(t0[t], snk_mulmod(pmod, tmp[t], p), p->q);
+    }
+    if (prime <= l && both_terms) {
+      snk_auto_eval(ctx, g, snk_limb(ctx, &ct->c[1], prime), tmp);
+      for (int t = 0; t < n; t++) t1[t] = snk_addmod(t1[t], snk_mulmod(pmod, tmp[t], p), p->q);
     }
   }
   free(tmp);
@@ -619,7 +627,7 @@ int snk_rotsum(const snk_ctx_t *ctx, const snk_ct_t *ct, int nrot, const uint32_
     }
     for (int r = 0; r < nrot; r++) {
       snk_poly_t term[2];
-      rot_terms(ctx, ct, digits, galois[r], keys[r], term);
+      rot_terms(ctx, ct, digits, galois[r], keys[r], 0, term);
       for (int o = 0; o < nout; o++) {
         const snk_pt_t *w = weights ? weights[o * nrot + r] : NULL;
         mac_weight(ctx, &acc[o][0], &term[0], w);
@@ -644,7 +652,7 @@ int snk_rotsum(const snk_ctx_t *ctx, const snk_ct_t *ct, int nrot, const uint32_
     for (int r = 0; r < nrot; r++) {
       snk_poly_t term[2];
       snk_ct_t c;
-      rot_terms(ctx, ct, digits, galois[r], keys[r], term);
+      rot_terms(ctx, ct, digits, galois[r], keys[r], 0, term);
       c.level = l;
       snk_moddown(ctx, &term[0], l, &c.c[0]);
       snk_moddown(ctx, &term[1], l, &c.c[1]);
@@ -664,6 +672,66 @@ int snk_rotsum(const snk_ctx_t *ctx, const snk_ct_t *ct, int nrot, const uint32_
   if (rescale) {
     for (int o = 0; o < nout; o++) snk_rescale(ctx, &out[o]);
   }
+  return SNK_OK;
+}
+
+/* Multiplication */
+
+/* d[0], d[1], d[2] of the tensor product on the limbs of Q_level */
+void snk_tensor(const snk_ctx_t *ctx, const snk_ct_t *a, const snk_ct_t *b, int level,
+                snk_poly_t *d) {
+  int n = ctx->n;
+  for (int i = 0; i < 3; i++) snk_poly_q(ctx, &d[i], level);
+  for (int j = 0; j <= level; j++) {
+    const snk_prime_t *p = &ctx->pr[j];
+    const uint64_t *a0 = snk_limb(ctx, &a->c[0], j);
+    const uint64_t *a1 = snk_limb(ctx, &a->c[1], j);
+    const uint64_t *b0 = snk_limb(ctx, &b->c[0], j);
+    const uint64_t *b1 = snk_limb(ctx, &b->c[1], j);
+    uint64_t *d0 = snk_limb(ctx, &d[0], j);
+    uint64_t *d1 = snk_limb(ctx, &d[1], j);
+    uint64_t *d2 = snk_limb(ctx, &d[2], j);
+    for (int t = 0; t < n; t++) {
+      d0[t] = snk_mulmod(a0[t], b0[t], p);
+      d1[t] = snk_addmod(snk_mulmod(a0[t], b1[t], p), snk_mulmod(a1[t], b0[t], p), p->q);
+      d2[t] = snk_mulmod(a1[t], b1[t], p);
+    }
+  }
+}
+
+/*
+ * The product of a and b at the lower of their levels, relinearized as a one-term hoisted sum:
+ * d2 goes through ModUp in place of c1, and (d0, d1) enter as the terms of a rotation by 0.
+ */
+int snk_mul(const snk_ctx_t *ctx, const snk_ct_t *a, const snk_ct_t *b, const snk_key_t *relin,
+            int rescale, snk_ct_t *out) {
+  int l = a->level < b->level ? a->level : b->level;
+  if (rescale && l == 0) return SNK_ERR_LEVEL;
+  if (!relin || relin->galois != 1 || !relin->relin) return SNK_ERR_KEYDIR;
+
+  snk_poly_t d[3];
+  snk_tensor(ctx, a, b, l, d);
+  snk_poly_t digits[SNK_MAX_DNUM];
+  int ndig = num_digits(ctx, l);
+  snk_modup(ctx, &d[2], l, digits);
+
+  snk_ct_t pair;
+  pair.level = l;
+  pair.scale = 0;
+  pair.c[0] = d[0];
+  pair.c[1] = d[1];
+  snk_poly_t term[2];
+  rot_terms(ctx, &pair, digits, 1, relin, 1, term);
+  out->level = l;
+  out->scale = (a->scale + b->scale) & ((1ull << 48) - 1);
+  snk_moddown(ctx, &term[0], l, &out->c[0]);
+  snk_moddown(ctx, &term[1], l, &out->c[1]);
+
+  snk_poly_free(&term[0]);
+  snk_poly_free(&term[1]);
+  for (int dd = 0; dd < ndig; dd++) snk_poly_free(&digits[dd]);
+  for (int i = 0; i < 3; i++) snk_poly_free(&d[i]);
+  if (rescale) snk_rescale(ctx, out);
   return SNK_OK;
 }
 
@@ -881,7 +949,7 @@ static int spilled_placement(const snk_call_t *call, int bank, int n, int digits
   int total = 2 + outputs;
   int last_source = total - 1;
   int accumulators = 2 * inner > special ? 2 * inner : special;
-  total += n + n + tables + 2 * ring + weights + 2 * inner + 2 + moddown + alpha + accumulators;
+  total += n + n + (call->mul ? n : 0) + tables + 2 * ring + weights + 2 * inner + 2 + moddown + alpha + accumulators;
   /* Same bank as the last source slot: the running total and that slot share a quotient by b */
   if (total / bank == last_source / bank) total = round_to_bank(total, bank);
   total = round_to_bank(total + 1, bank);
@@ -909,7 +977,8 @@ static int streamed_placement(const snk_call_t *call, const call_shape_t *shape,
   int weighted = !shape->after && !call->unit;
   int ring = (keyed ? 2 * shape->digits : 0) + (weighted ? j : (shape->after ? 1 : 0));
   int block_slots = (int)((2ll * ring * 4096 + (1ll << log_n) - 1) >> log_n);
-  int total = 1 + rescale + 1 + (keyed ? 0 : 1) + ((keyed || rescale) ? shape->tables : 0);
+  int total = 1 + rescale + 1 + (keyed ? 0 : 1) + (call->mul ? 1 : 0) +
+              ((keyed || rescale) ? shape->tables : 0);
   if (keyed) total += 2 + 1 + 2 * j * targets;
   total += block_slots + (weighted ? (log_n == 12 ? 4 : 2) : 0) + 2 * j + 2;
   total = round_to_bank(total, bank);
@@ -1041,7 +1110,7 @@ int snk_capacity_call(const snk_build_t *build, const snk_ctx_t *ctx, const snk_
   int spill_outputs = 0;
   int fits = 0;
   if (keyring_fits) {
-    int total = 2 + n + n + tables + 2 * ring + weights + 4 * inner +
+    int total = 2 + n + n + (call->mul ? n : 0) + tables + 2 * ring + weights + 4 * inner +
                 (call->rescale ? 2 * call->outputs * n : 0) + 2 + moddown;
     total = round_to_bank(total, bank);
     total += n + 2 * digits + 2 * inner * ctx->special + 2 + stage;
@@ -1070,6 +1139,9 @@ int snk_capacity_call(const snk_build_t *build, const snk_ctx_t *ctx, const snk_
     call_shape_t shape = {n, digits, after, inner, tables};
     if (!streamed_plan(call, &shape, ctx, bank, plan)) return SNK_ERR_CAPACITY;
     plan->placement = SNK_PLACE_STREAMED;
+
+    /* A streamed MUL first writes d0, d2 and d1 of every Q limb to the workspace */
+    if (call->mul) plan->limbs += 3ll * n;
   }
   plan->workspace = plan->limbs * limb_bytes;
   return plan->workspace > ws_left ? SNK_ERR_CAPACITY : SNK_OK;

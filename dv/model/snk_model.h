@@ -100,6 +100,7 @@ typedef struct {
 
 typedef struct {
   uint32_t galois;
+  int relin;
   snk_poly_t b[SNK_MAX_DNUM];
   snk_poly_t a[SNK_MAX_DNUM];
 } snk_key_t;
@@ -186,6 +187,12 @@ int snk_rotsum(const snk_ctx_t *ctx, const snk_ct_t *ct, int nrot, const uint32_
                snk_key_lookup_fn lookup, void *user, int nout, const snk_pt_t *const *weights,
                int rescale, snk_ct_t *out);
 
+/* Tensor product, relinearization and optional rescale of MUL */
+void snk_tensor(const snk_ctx_t *ctx, const snk_ct_t *a, const snk_ct_t *b, int level,
+                snk_poly_t *d);
+int snk_mul(const snk_ctx_t *ctx, const snk_ct_t *a, const snk_ct_t *b, const snk_key_t *relin,
+            int rescale, snk_ct_t *out);
+
 /* Convolution layer */
 int snk_conv_derive(snk_conv_t *cv, int slots);
 int snk_conv_slot(int gap, int pitch, int block, int y, int x, int c);
@@ -212,6 +219,8 @@ typedef struct {
   /* an output meets the input, and one that meets it starts at another address than ct_in */
   int meets;
   int meets_elsewhere;
+  /* the call of a MUL, with its d1 pool */
+  int mul;
 } snk_call_t;
 
 enum {
@@ -278,12 +287,16 @@ void snk_secret_gen(const snk_ctx_t *ctx, snk_rng_t *rng, snk_secret_t *sk);
 void snk_secret_free(snk_secret_t *sk);
 void snk_keygen(const snk_ctx_t *ctx, snk_rng_t *rng, const snk_secret_t *sk, uint32_t galois,
                 snk_key_t *key);
+void snk_keygen_relin(const snk_ctx_t *ctx, snk_rng_t *rng, const snk_secret_t *sk,
+                      snk_key_t *key);
 void snk_encrypt(const snk_ctx_t *ctx, snk_rng_t *rng, const snk_secret_t *sk, const snk_pt_t *pt,
                  snk_ct_t *ct);
 void snk_decrypt_coeff(const snk_ctx_t *ctx, const snk_secret_t *sk, const snk_ct_t *ct,
                        double *coeff);
 void snk_decrypt(const snk_ctx_t *ctx, const snk_secret_t *sk, const snk_ct_t *ct,
                  snk_cplx_t *z);
+void snk_decrypt_wide(const snk_ctx_t *ctx, const snk_secret_t *sk, const snk_ct_t *ct,
+                      snk_cplx_t *z);
 double snk_scale_value(uint64_t scale_q16);
 uint64_t snk_scale_q16(double log2_scale);
 

@@ -58,7 +58,7 @@ void snk_model_drop_image(int h);
 /*
  * Set one case parameter before snk_model_build; returns 0, or -1 for an
  * unknown name. Names and defaults:
- *   op            1 CONV (default), 2 ROTSUM
+ *   op            1 CONV (default), 2 ROTSUM, 3 MUL
  *   log_n         log2 N (12)
  *   top           L, top level (3)
  *   special       k, special primes (2)
@@ -66,7 +66,8 @@ void snk_model_drop_image(int h);
  *   level         level of the input ciphertext (top)
  *   base          device address of image byte 0 (0x1000_0000), 64-byte aligned
  *   ws_size       workspace bytes, or -1 (default) for room for every spill, -2 for
- *                 exactly what the job needs, -3 for one beat less than that
+ *                 exactly what the job needs, -3 for one beat less than that (a streamed
+ *                 MUL counts its 3n limbs of d0, d2 and d1)
  *   irq           descriptor IRQ flag (1)
  *   tag           descriptor tag (0x5A5A0001)
  *   CONV:   height width channels_in channels_out gap kernel stride depthwise
@@ -75,13 +76,26 @@ void snk_model_drop_image(int h);
  *           rot0..rot63   rotation of entry r in slots (default r),
  *           conj0..conj63 1 makes entry r a conjugation instead
  *           unit_weights  1 encodes every W[o][r] as the constant 1
- *   Faults: bad_keydir    entry index whose Galois element is corrupted (-1)
+ *   MUL:    level is that of A, level_b that of B (default level), square (0) 1 makes
+ *           ct_b equal ct_in, and rescale (0). Both inputs hold random slots with real and
+ *           imaginary parts in [-1, 1] at scale 2^36.
+ *           header_scale_a, header_scale_b  when >= 0, the raw Q16.32 scale written into the
+ *                         header of A or B (bits [47:0]); the data stays at 2^36 and the
+ *                         expected output scale follows the headers (-1)
+ *   Faults: bad_keydir    entry index whose Galois element is corrupted (-1); for MUL entry 0
+ *                         gets an element other than 1
+ *           mark_entry    entry index whose RELIN flag is flipped (-1): a MUL entry 0 loses
+ *                         it, a ROTSUM or CONV entry gains it
+ *           mark_key      entry index whose key header RELIN flag is flipped (-1): the MUL
+ *                         relinearization key loses it, the rotation key of a keyed ROTSUM or
+ *                         CONV entry gains it
  *           bad_header    1 log_n, 2 q_limbs or 3 p_limbs made wrong in a weight header (0)
  *           bad_header_call  0 the first weight (ROTSUM, or a layer's kernel call), g + 1
  *                         the first mask of group g's placement (0)
  *   after         handle of an earlier built case (-1). Its first output is this case's
- *                 input, and its ring, secret and context object are shared; log_n, top,
- *                 special, dnum and level follow it.
+ *                 input (A of a MUL, whose B is then fresh at level_b unless square), and
+ *                 its ring, secret and context object are shared; log_n, top, special,
+ *                 dnum and level follow it.
  *   Build of the engine, for the DESC and CAPACITY predictions: lanes banks bank_rows
  *   max_log_n max_limbs (defaults 64 64 512 16 32, the full build)
  *   show_plan     1 prints the placement, groups and workspace of every call when the case
@@ -112,7 +126,8 @@ long long snk_model_image_size(int h);
 /*
  * Device address of a named item: "desc" (the 64-byte descriptor, to be
  * copied into a ring entry), "ctx", "keydir", "ct_in", "ct_out", "weight",
- * "mask", "ws", "end". ct_out and ws lie inside the image and hold zeros.
+ * "ct_b" (B of a MUL, the same as weight), "mask", "ws", "end". ct_out and ws
+ * lie inside the image and hold zeros.
  * Returns -1 for an unknown name.
  */
 long long snk_model_addr(int h, const char *name);
@@ -136,7 +151,9 @@ int snk_model_keydir_entries(int h);
  * Completion code the engine must report when directory entry "entry" no longer matches
  * (its Galois element, or that of the key object it names, when this is the first entry to
  * name that key). A DESC or LEVEL of the case comes first, and so does a CAPACITY of an
- * earlier call; otherwise KEYDIR. Returns -1 for an entry outside the directory.
+ * earlier call, or a fault that the case itself sets at an earlier entry; otherwise KEYDIR.
+ * A MUL has the one entry 0, whose relinearization key is checked in the same call's setup
+ * ahead of its CAPACITY. Returns -1 for an entry outside the directory.
  */
 int snk_model_expect_keydir(int h, int entry);
 
@@ -167,14 +184,17 @@ int snk_model_mismatch(int h, int field);
 
 /*
  * Decrypt and decode the actual output "out" and compare it with the
- * model's float64 reference of the layer (or rotation sum). Returns the mean
- * absolute error over the valid slots, or the maximum when max is 1.
+ * model's float64 reference of the layer, rotation sum or MUL (the slot-wise
+ * complex product of the input messages; a chained A is taken as its
+ * decryption). Returns the mean absolute error over the valid slots, or the
+ * maximum when max is 1.
  */
 double snk_model_decode_error(int h, int out, int max);
 
 /*
  * Write the inputs, weights and decoded actual output "out" of a CONV case
- * as text for accuracy.py. Returns 0, or -1 if the file cannot be written.
+ * as text for accuracy.py, or the input messages and decoded output of a MUL
+ * for mul_accuracy.py. Returns 0, or -1 if the file cannot be written.
  */
 int snk_model_dump(int h, int out, const char *path);
 

@@ -553,8 +553,8 @@ static void check_capacity(void) {
   snk_plan_t plan;
   snk_build_t full = {64, 64, 512};
   snk_build_t reduced = {8, 8, 4096};
-  snk_call_t wide = {31, 3, 2, 0, 1, 1, 0, 0};
-  snk_call_t small = {4, 4, 2, 0, 0, 1, 0, 0};
+  snk_call_t wide = {31, 3, 2, 0, 1, 1, 0, 0, 0};
+  snk_call_t small = {4, 4, 2, 0, 0, 1, 0, 0, 0};
   int status;
 
   snk_ctx_init(&ctx, 12, 31, 12, 3);
@@ -655,7 +655,7 @@ static snk_ctx_t plan_ctx(int log_n, int top, int special, int dnum) {
 static snk_plan_t plan_call(const snk_build_t *build, const snk_ctx_t *ctx, int level, int rotations,
                             int outputs, int unit, int rescale, int keyed, int meets,
                             int elsewhere, long long ws, int *code) {
-  snk_call_t call = {level, rotations, outputs, unit, rescale, keyed, meets, elsewhere};
+  snk_call_t call = {level, rotations, outputs, unit, rescale, keyed, meets, elsewhere, 0};
   snk_plan_t plan;
   *code = snk_capacity_call(build, ctx, &call, ws, &plan);
   return plan;
@@ -712,7 +712,7 @@ static int largest_first(const snk_build_t *build, int log_n) {
             int outputs = after ? 2 : 1;
             if (shape / 12 && !after) outputs = 2;
             int rotations = after ? 1 : 2;
-            snk_call_t call = {n - 1, rotations, outputs, unit, rescale, keyed, 0, 0};
+            snk_call_t call = {n - 1, rotations, outputs, unit, rescale, keyed, 0, 0, 0};
             int slots = snk_streamed_slots(build, &ctx, &call, 1);
             if (slots > largest) largest = slots;
           }
@@ -1172,7 +1172,7 @@ static int limit_job(const limit_build_t *target, snk_ctx_t *ctx, const limit_sh
   if (ctx->log_n > target->max_log_n) return SNK_ERR_DESC;
   if (shape->op == 2) {
     if (shape->rescale && l == 0) return SNK_ERR_LEVEL;
-    snk_call_t call = {l, shape->rotations, shape->outputs, 0, shape->rescale, 1, 0, 0};
+    snk_call_t call = {l, shape->rotations, shape->outputs, 0, shape->rescale, 1, 0, 0, 0};
     return snk_capacity_call(&build, ctx, &call, LIMIT_WORKSPACE, &plan);
   }
 
@@ -1193,31 +1193,31 @@ static int limit_job(const limit_build_t *target, snk_ctx_t *ctx, const limit_sh
   int failed = 0;
 
   /* kernel, then per group the channel sums or a rescale, and the placement */
-  snk_call_t kernel = {l, f2, cv.groups, 0, 0, limit_keyed(dir, 0, f2, entries), 0, 0};
+  snk_call_t kernel = {l, f2, cv.groups, 0, 0, limit_keyed(dir, 0, f2, entries), 0, 0, 0};
   failed |= snk_capacity_call(&build, ctx, &kernel, left, &plan);
   for (int g = 0; g < cv.groups; g++) {
     for (int s = 0; s < sums; s++) {
-      snk_call_t sum = {l, 2, 1, 1, s == sums - 1, 1, 0, 0};
+      snk_call_t sum = {l, 2, 1, 1, s == sums - 1, 1, 0, 0, 0};
       failed |= snk_capacity_call(&build, ctx, &sum, left, &plan);
       next += 2;
     }
     if (sums == 0) {
-      snk_call_t rescale = {l, 1, 1, 1, 1, 0, 0, 0};
+      snk_call_t rescale = {l, 1, 1, 1, 1, 0, 0, 0, 0};
       failed |= snk_capacity_call(&build, ctx, &rescale, left, &plan);
     }
     snk_call_t place = {l - 1, cv.per_group, 1, 0, 0,
-                        limit_keyed(dir, next, cv.per_group, entries), 0, 0};
+                        limit_keyed(dir, next, cv.per_group, entries), 0, 0, 0};
     failed |= snk_capacity_call(&build, ctx, &place, left, &plan);
     next += cv.per_group;
   }
 
   /* replication, or the final rescale */
   for (int e = 0; e < replications; e++) {
-    snk_call_t copy = {l - 1, 2, 1, 1, e == replications - 1, 1, 0, 0};
+    snk_call_t copy = {l - 1, 2, 1, 1, e == replications - 1, 1, 0, 0, 0};
     failed |= snk_capacity_call(&build, ctx, &copy, left, &plan);
   }
   if (replications == 0) {
-    snk_call_t rescale = {l - 1, 1, 1, 1, 1, 0, 0, 0};
+    snk_call_t rescale = {l - 1, 1, 1, 1, 1, 0, 0, 0, 0};
     failed |= snk_capacity_call(&build, ctx, &rescale, left, &plan);
   }
   free(dir);
@@ -1397,6 +1397,58 @@ static int plan_tool(int argc, char **argv) {
   return 0;
 }
 
+/*
+ * One case given as NAME=VALUE words, its expected output fed back as the engine's: the code,
+ * level, scale and decryption error, and the dump for mul_accuracy.py when a path is given
+ */
+static int case_tool(const char *path, int argc, char **argv) {
+  int h = snk_model_new(1);
+  for (int i = 0; i < argc; i++) {
+    char name[64];
+    long long value;
+    if (sscanf(argv[i], "%63[^=]=%lli", name, &value) != 2) {
+      fprintf(stderr, "case: cannot read %s\n", argv[i]);
+      snk_model_free(h);
+      return 2;
+    }
+    if (!strcmp(name, "seed")) {
+      snk_model_free(h);
+      h = snk_model_new((int)value);
+      continue;
+    }
+    if (snk_model_set(h, name, value)) {
+      snk_model_free(h);
+      return 2;
+    }
+  }
+  if (snk_model_build(h)) {
+    snk_model_free(h);
+    return 2;
+  }
+  int status = snk_model_expect_status(h);
+  printf("status %d level %d scale 0x%012llx outputs %d streamed %d keydir %d\n", status,
+         snk_model_expect_level(h), (unsigned long long)snk_model_expect_scale(h),
+         snk_model_outputs(h), snk_model_streamed_calls(h), snk_model_expect_keydir(h, 0));
+  int rc = 0;
+  if (status == SNK_OK) {
+    uint32_t beat[16];
+    for (long long off = 0; off < snk_model_output_size(h); off += 64) {
+      snk_model_expect_beat(h, 0, off, beat);
+      snk_model_actual_beat(h, 0, off, beat);
+    }
+    int bad = snk_model_compare(h, 0);
+    double mean = snk_model_decode_error(h, 0, 0), worst = snk_model_decode_error(h, 0, 1);
+    printf("compare %d mean %.6e (2^%.2f) max %.6e (2^%.2f)\n", bad, mean, log2(mean), worst,
+           log2(worst));
+    if (path && strcmp(path, "-") && snk_model_dump(h, 0, path)) {
+      printf("FAIL cannot write %s\n", path);
+      rc = 1;
+    }
+  }
+  snk_model_free(h);
+  return rc;
+}
+
 int main(int argc, char **argv) {
   if (argc >= 2 && !strcmp(argv[1], "ntt")) return ntt_tool(0);
   if (argc >= 2 && !strcmp(argv[1], "intt")) return ntt_tool(1);
@@ -1414,10 +1466,11 @@ int main(int argc, char **argv) {
   }
   if (argc >= 2 && !strcmp(argv[1], "plan")) return plan_tool(argc - 2, argv + 2);
   if (argc >= 2 && !strcmp(argv[1], "limits")) return limits();
+  if (argc >= 3 && !strcmp(argv[1], "case")) return case_tool(argv[2], argc - 3, argv + 3);
   if (argc >= 2 && strcmp(argv[1], "check")) {
     fprintf(stderr,
             "usage: %s [check | accuracy FILE | primes [COUNT] | ntt | intt | bconv | limits | "
-            "plan NAME=VALUE...]\n",
+            "plan NAME=VALUE... | case FILE|- NAME=VALUE...]\n",
             argv[0]);
     return 2;
   }
