@@ -943,6 +943,465 @@ static void check_keydir_order(void) {
   }
 }
 
+/* Multiplication */
+
+/* Centred value of x modulo q */
+static long long centred(uint64_t x, uint64_t q) {
+  return x > q / 2 ? -(long long)(q - x) : (long long)x;
+}
+
+/*
+ * b_d + a_d*s - P*G_d*s^2 of the relinearization key is one small error polynomial on every
+ * prime, with s^2 the limb-by-limb square of the secret in evaluation form
+ */
+static void check_relin_key(void) {
+  snk_ctx_t ctx;
+  snk_rng_t rng;
+  snk_secret_t sk;
+  snk_key_t key;
+  snk_rng_seed(&rng, 70);
+  snk_ctx_init(&ctx, 12, 6, 3, 3);
+  snk_secret_gen(&ctx, &rng, &sk);
+  memset(&key, 0, sizeof(key));
+  snk_keygen_relin(&ctx, &rng, &sk, &key);
+  int n = ctx.n, ok = key.galois == 1 && key.relin == 1;
+  long long largest = 0;
+  uint64_t *v = (uint64_t *)malloc(8 * n);
+  long long *first = (long long *)malloc(sizeof(long long) * n);
+  for (int d = 0; d < ctx.dnum; d++) {
+    for (int j = 0; j < ctx.nprimes; j++) {
+      const snk_prime_t *p = &ctx.pr[j];
+      const uint64_t *a = snk_limb(&ctx, &key.a[d], j);
+      const uint64_t *b = snk_limb(&ctx, &key.b[d], j);
+      const uint64_t *sv = snk_limb(&ctx, &sk.eval, j);
+      int in_digit = j <= ctx.top && j / ctx.alpha == d;
+      uint64_t pmod = snk_lconst(&ctx, ctx.top, j, 1);
+      for (int k = 0; k < n; k++) {
+        v[k] = snk_addmod(b[k], snk_mulmod(a[k], sv[k], p), p->q);
+        if (in_digit) {
+          uint64_t square = snk_mulmod(sv[k], sv[k], p);
+          v[k] = snk_submod(v[k], snk_mulmod(pmod, square, p), p->q);
+        }
+      }
+      snk_ntt_inv(&ctx, j, v);
+      for (int k = 0; k < n; k++) {
+        long long e = centred(v[k], p->q);
+        if (j == 0) first[k] = e;
+        ok &= e == first[k];
+        if (llabs(e) > largest) largest = llabs(e);
+      }
+    }
+  }
+
+  /* s^2 in evaluation form is the negacyclic square of the ternary secret */
+  long long *square = (long long *)calloc(n, sizeof(long long));
+  for (int i = 0; i < n; i++) {
+    if (!sk.coeff[i]) continue;
+    for (int k = 0; k < n; k++) {
+      int t = i + k;
+      long long term = (long long)sk.coeff[i] * sk.coeff[k];
+      if (t >= n) {
+        square[t - n] -= term;
+      } else {
+        square[t] += term;
+      }
+    }
+  }
+  const snk_prime_t *p = &ctx.pr[1];
+  const uint64_t *sv = snk_limb(&ctx, &sk.eval, 1);
+  for (int k = 0; k < n; k++) v[k] = snk_mulmod(sv[k], sv[k], p);
+  snk_ntt_inv(&ctx, 1, v);
+  for (int k = 0; k < n; k++) ok &= centred(v[k], p->q) == square[k];
+  ok &= largest <= 21;
+  check(ok, "relinearization key: b_d + a_d*s - P*G_d*s^2 is one error within 21 on every prime");
+  free(square);
+  free(first);
+  free(v);
+  snk_key_free(&ctx, &key);
+  snk_secret_free(&sk);
+  snk_ctx_free(&ctx);
+}
+
+/*
+ * snk_mul against the same product taken the long way: the key switch (t0, t1) of (0, d2) with
+ * a ModDown of its own, plus (d0, d1), which must agree bit for bit
+ */
+static void check_mul_split(void) {
+  snk_ctx_t ctx;
+  snk_rng_t rng;
+  snk_secret_t sk;
+  snk_key_t key;
+  snk_ct_t a, b, out;
+  snk_rng_seed(&rng, 71);
+  snk_ctx_init(&ctx, 12, 6, 3, 3);
+  snk_secret_gen(&ctx, &rng, &sk);
+  memset(&key, 0, sizeof(key));
+  snk_keygen_relin(&ctx, &rng, &sk, &key);
+  int n = ctx.n, ok = 1;
+  snk_ct_alloc(&ctx, &a, 6);
+  snk_ct_alloc(&ctx, &b, 4);
+  for (int p = 0; p < 2; p++) {
+    for (int j = 0; j <= 6; j++) {
+      uint64_t *limb = snk_limb(&ctx, &a.c[p], j);
+      for (int k = 0; k < n; k++) limb[k] = rand_below(&rng, ctx.pr[j].q);
+    }
+    for (int j = 0; j <= 4; j++) {
+      uint64_t *limb = snk_limb(&ctx, &b.c[p], j);
+      for (int k = 0; k < n; k++) limb[k] = rand_below(&rng, ctx.pr[j].q);
+    }
+  }
+  a.scale = 0xFFF000000000ull;
+  b.scale = 0x002000000001ull;
+  int l = 4;
+  ok &= snk_mul(&ctx, &a, &b, &key, 0, &out) == SNK_OK && out.level == l &&
+        out.scale == ((a.scale + b.scale) & ((1ull << 48) - 1));
+
+  snk_poly_t d[3], digits[SNK_MAX_DNUM], ext[2], t[2];
+  snk_tensor(&ctx, &a, &b, l, d);
+  snk_modup(&ctx, &d[2], l, digits);
+  for (int p = 0; p < 2; p++) snk_poly_ext(&ctx, &ext[p], l);
+  int ndig = (l + ctx.alpha) / ctx.alpha;
+  for (int li = 0; li < ext[0].nlimbs; li++) {
+    int prime = ext[0].idx[li];
+    const snk_prime_t *pr = &ctx.pr[prime];
+    for (int dd = 0; dd < ndig; dd++) {
+      const uint64_t *u = snk_limb(&ctx, &digits[dd], li);
+      for (int p = 0; p < 2; p++) {
+        const uint64_t *k = snk_limb(&ctx, p ? &key.a[dd] : &key.b[dd], prime);
+        uint64_t *x = snk_limb(&ctx, &ext[p], li);
+        for (int c = 0; c < n; c++) x[c] = snk_addmod(x[c], snk_mulmod(u[c], k[c], pr), pr->q);
+      }
+    }
+  }
+  for (int p = 0; p < 2; p++) {
+    snk_moddown(&ctx, &ext[p], l, &t[p]);
+    for (int j = 0; j <= l; j++) {
+      uint64_t *x = snk_limb(&ctx, &t[p], j);
+      const uint64_t *y = snk_limb(&ctx, &d[p], j);
+      for (int c = 0; c < n; c++) x[c] = snk_addmod(x[c], y[c], ctx.pr[j].q);
+      ok &= !memcmp(x, snk_limb(&ctx, &out.c[p], j), 8 * n);
+    }
+  }
+
+  /* a square has d1 = 2*a0*a1 */
+  snk_poly_t sq[3];
+  snk_tensor(&ctx, &a, &a, 6, sq);
+  for (int j = 0; j <= 6; j++) {
+    const snk_prime_t *pr = &ctx.pr[j];
+    const uint64_t *a0 = snk_limb(&ctx, &a.c[0], j);
+    const uint64_t *a1 = snk_limb(&ctx, &a.c[1], j);
+    const uint64_t *d1 = snk_limb(&ctx, &sq[1], j);
+    for (int c = 0; c < n; c++) ok &= d1[c] == snk_mulmod(2, snk_mulmod(a0[c], a1[c], pr), pr);
+  }
+  check(ok, "MUL: relinearization with (d0, d1) in the terms equals a key switch of d2 plus (d0, d1)");
+
+  snk_ct_t low;
+  snk_ct_alloc(&ctx, &low, 0);
+  check(snk_mul(&ctx, &low, &a, &key, 1, &out) == SNK_ERR_LEVEL, "MUL: RESCALE at level 0 is LEVEL");
+  snk_ct_free(&low);
+  for (int i = 0; i < 3; i++) {
+    snk_poly_free(&d[i]);
+    snk_poly_free(&sq[i]);
+  }
+  for (int dd = 0; dd < ndig; dd++) snk_poly_free(&digits[dd]);
+  for (int p = 0; p < 2; p++) {
+    snk_poly_free(&ext[p]);
+    snk_poly_free(&t[p]);
+  }
+  snk_ct_free(&out);
+  snk_ct_free(&a);
+  snk_ct_free(&b);
+  snk_key_free(&ctx, &key);
+  snk_secret_free(&sk);
+  snk_ctx_free(&ctx);
+}
+
+/* Little-endian field of a built case's image */
+static uint64_t image_field(int h, long long addr, int bytes) {
+  uint32_t beat[16];
+  long long offset = addr - snk_model_addr(h, "desc");
+  snk_model_image_beat(h, offset & ~63ll, beat);
+  uint64_t v = 0;
+  for (int i = 0; i < bytes; i++) {
+    int byte = (int)(offset & 63) + i;
+    v |= (uint64_t)((beat[byte / 4] >> (8 * (byte % 4))) & 0xFF) << (8 * i);
+  }
+  return v;
+}
+
+/* Directory entry 0 and the header of the key it names: Galois element, RELIN flags */
+static int mul_marks(int seed, const char *name, long long value, uint64_t *fields) {
+  int h = snk_model_new(seed);
+  snk_model_set(h, "op", 3);
+  snk_model_set(h, "top", 4);
+  snk_model_set(h, "special", 3);
+  snk_model_set(h, "dnum", 2);
+  if (name) snk_model_set(h, name, value);
+  if (snk_model_build(h)) return -1;
+  long long dir = snk_model_addr(h, "keydir");
+  fields[0] = image_field(h, dir, 4);
+  fields[1] = image_field(h, dir + 4, 4);
+  fields[2] = image_field(h, dir + 8, 8);
+  fields[3] = fields[2] ? image_field(h, (long long)fields[2], 4) : 0;
+  fields[4] = fields[2] ? image_field(h, (long long)fields[2] + 7, 1) : 0;
+  int code = snk_model_expect_status(h);
+  snk_model_free(h);
+  return code;
+}
+
+static void check_muls(void) {
+  char what[96];
+
+  /* Product and square, with and without RESCALE, at N = 2^12 */
+  for (int square = 0; square <= 1; square++) {
+    for (int rescale = 0; rescale <= 1; rescale++) {
+      long long values_[] = {3, 12, 5, 3, 3, square, rescale};
+      snprintf(what, sizeof(what), "MUL%s%s", square ? " square" : "", rescale ? " rescale" : "");
+      CASE(what, 80 + 2 * square + rescale, 1e-6, 0, "op", "log_n", "top", "special", "dnum",
+           "square", "rescale");
+    }
+  }
+
+  /* Inputs at different levels both ways, and a short final digit (5 limbs, alpha 2) */
+  {
+    long long values_[] = {3, 12, 6, 3, 3, 6, 3, 1};
+    CASE("MUL A at level 6, B at level 3", 84, 1e-6, 0, "op", "log_n", "top", "special", "dnum",
+         "level", "level_b", "rescale");
+  }
+  {
+    long long values_[] = {3, 12, 6, 3, 3, 2, 5, 1};
+    CASE("MUL A at level 2, B at level 5", 85, 1e-6, 0, "op", "log_n", "top", "special", "dnum",
+         "level", "level_b", "rescale");
+  }
+  {
+    long long values_[] = {3, 12, 5, 2, 3, 4, 0};
+    CASE("MUL at level 4, dnum 3, short final digit", 86, 1e-6, 0, "op", "log_n", "top",
+         "special", "dnum", "level", "rescale");
+  }
+  {
+    long long values_[] = {3, 12, 31, 9, 4, 1};
+    CASE("MUL at N 2^12 with 32 limbs", 87, 1e-6, 0, "op", "log_n", "top", "special", "dnum",
+         "rescale");
+  }
+  {
+    long long values_[] = {3, 12, 3, 2, 2, 1, 0};
+    CASE("MUL RESCALE at level 0", 88, 1, SNK_ERR_LEVEL, "op", "log_n", "top", "special",
+         "dnum", "rescale", "level");
+    PREDICT("prediction: MUL RESCALE at level 0", SNK_ERR_LEVEL, "op", "log_n", "top", "special",
+            "dnum", "rescale", "level");
+  }
+  {
+    long long values_[] = {3, 12, 3, 2, 2, 1, 3, 0};
+    CASE("MUL RESCALE with B at level 0", 88, 1, SNK_ERR_LEVEL, "op", "log_n", "top", "special",
+         "dnum", "rescale", "level", "level_b");
+    PREDICT("prediction: MUL RESCALE with B at level 0", SNK_ERR_LEVEL, "op", "log_n", "top",
+            "special", "dnum", "rescale", "level", "level_b");
+  }
+  {
+    long long values_[] = {3, 12, 3, 2, 2, 0, 0};
+    PREDICT("prediction: MUL without RESCALE at level 0 runs", SNK_OK, "op", "log_n", "top",
+            "special", "dnum", "rescale", "level");
+  }
+
+  /* Scale sum modulo 2^48, taken from the headers */
+  {
+    int h = snk_model_new(89);
+    const char *names[] = {"op", "top", "special", "dnum", "rescale", "header_scale_a",
+                           "header_scale_b"};
+    long long values[] = {3, 4, 3, 2, 1, 0xFFFF00000000ll, 0x2400000000ll};
+    for (int i = 0; i < 7; i++) snk_model_set(h, names[i], values[i]);
+    snk_ctx_t ctx;
+    snk_ctx_init(&ctx, 3, 4, 3, 2);
+    uint64_t want = (0xFFFF00000000ull + 0x2400000000ull - ctx.pr[4].log2q) & ((1ull << 48) - 1);
+    snk_ctx_free(&ctx);
+    int ok = snk_model_build(h) == 0 && snk_model_expect_status(h) == SNK_OK &&
+             (uint64_t)snk_model_expect_scale(h) == want && snk_model_expect_level(h) == 3 &&
+             image_field(h, snk_model_addr(h, "ct_in") + 8, 8) == 0xFFFF00000000ull &&
+             image_field(h, snk_model_addr(h, "ct_b") + 8, 8) == 0x2400000000ull;
+    check(ok, "MUL: the output scale is the header scales' sum less log2 q_l, modulo 2^48");
+    snk_model_free(h);
+  }
+
+  /* Descriptor, directory entry and key header */
+  {
+    int h = snk_model_new(90);
+    snk_model_set(h, "op", 3);
+    snk_model_set(h, "rescale", 1);
+    snk_model_set(h, "square", 1);
+    int ok = snk_model_build(h) == 0;
+    long long desc = snk_model_addr(h, "desc");
+    ok &= image_field(h, desc, 1) == 3 && image_field(h, desc + 1, 1) == 5 &&
+          image_field(h, desc + 8, 8) == 0 && image_field(h, desc + 16, 8) == 0 &&
+          image_field(h, desc + 48, 5) == (uint64_t)snk_model_addr(h, "ct_in") &&
+          image_field(h, desc + 58, 5) == 0 && snk_model_keydir_entries(h) == 1 &&
+          snk_model_outputs(h) == 1;
+    check(ok, "MUL: descriptor of a square with RESCALE");
+    snk_model_free(h);
+  }
+  {
+    uint64_t f[5];
+    int code = mul_marks(91, NULL, 0, f);
+    check(code == SNK_OK && f[0] == 1 && f[1] == 1 && f[2] != 0 && f[3] == 1 && f[4] == 1,
+          "MUL: entry g = 1 with RELIN names a key with galois 1 and RELIN");
+    code = mul_marks(91, "mark_entry", 0, f);
+    check(code == SNK_ERR_KEYDIR && f[0] == 1 && f[1] == 0 && f[4] == 1,
+          "MUL: entry with RELIN clear is KEYDIR");
+    code = mul_marks(91, "mark_key", 0, f);
+    check(code == SNK_ERR_KEYDIR && f[1] == 1 && f[3] == 1 && f[4] == 0,
+          "MUL: key header with RELIN clear is KEYDIR");
+    code = mul_marks(91, "bad_keydir", 0, f);
+    check(code == SNK_ERR_KEYDIR && f[0] != 1 && f[1] == 1, "MUL: entry with g other than 1 is KEYDIR");
+  }
+  {
+    /* LEVEL goes ahead of the directory */
+    const char *names[] = {"op", "top", "special", "dnum", "rescale", "level", "mark_entry"};
+    long long values[] = {3, 3, 2, 2, 1, 0, 0};
+    int entries;
+    int code = keydir_code(names, values, 7, 0, &entries);
+    check(code == SNK_ERR_LEVEL && entries == 1, "MUL: LEVEL before KEYDIR");
+  }
+  {
+    /* KEYDIR of the relinearization key goes ahead of the call's CAPACITY */
+    const char *names[] = {"op", "log_n", "top", "special", "dnum", "rescale", "lanes", "banks",
+                           "bank_rows", "max_log_n", "ws_size"};
+    long long values[] = {3, 12, 31, 12, 3, 1, 8, 8, 4096, 12, -3};
+    int entries;
+    check(keydir_code(names, values, 11, 0, &entries) == SNK_ERR_KEYDIR,
+          "MUL: KEYDIR before the call's CAPACITY");
+  }
+
+  /* RELIN marks in a rotation sum and a layer */
+  {
+    const char *names[] = {"op", "top", "special", "dnum", "rotations", "rot0", "rot1",
+                           "mark_entry"};
+    long long values[] = {2, 3, 2, 2, 2, 0, 1, 0};
+    int entries;
+    check(keydir_code(names, values, 8, 1, &entries) == SNK_ERR_KEYDIR,
+          "ROTSUM: a rotation by 0 with RELIN is KEYDIR");
+  }
+  {
+    int h = snk_model_new(92);
+    const char *names[] = {"op", "top", "special", "dnum", "rotations", "rot0", "rot1",
+                           "mark_key"};
+    long long values[] = {2, 3, 2, 2, 2, 0, 1, 1};
+    for (int i = 0; i < 8; i++) snk_model_set(h, names[i], values[i]);
+    int ok = snk_model_build(h) == 0 && snk_model_expect_status(h) == SNK_ERR_KEYDIR;
+    long long dir = snk_model_addr(h, "keydir");
+    uint64_t key = image_field(h, dir + 16 + 8, 8);
+    ok &= key && image_field(h, (long long)key + 7, 1) == 1 && image_field(h, dir + 4, 4) == 0;
+    check(ok, "ROTSUM: a key header with RELIN is KEYDIR");
+    snk_model_free(h);
+  }
+  {
+    /* A mark at the layer's last directory entry comes after the first group's CAPACITY */
+    const char *names[] = {"op", "log_n", "top", "special", "dnum", "mark_entry"};
+    long long values[] = {1, 12, 5, 3, 3, 6};
+    int entries;
+    check(keydir_code(names, values, 6, 7, &entries) == SNK_ERR_KEYDIR && entries > 7,
+          "CONV: an entry with RELIN is KEYDIR");
+  }
+
+  /* Chained: a layer, then the square of its output in the same ring */
+  {
+    int first = snk_model_new(93);
+    const char *names[] = {"op", "top", "special", "dnum"};
+    long long values[] = {1, 5, 3, 3};
+    for (int i = 0; i < 4; i++) snk_model_set(first, names[i], values[i]);
+    int ok = snk_model_build(first) == 0 && snk_model_expect_status(first) == SNK_OK;
+    int second = snk_model_new(94);
+    snk_model_set(second, "op", 3);
+    snk_model_set(second, "after", first);
+    snk_model_set(second, "square", 1);
+    snk_model_set(second, "rescale", 1);
+    ok &= snk_model_build(second) == 0 && snk_model_expect_status(second) == SNK_OK;
+    ok &= snk_model_addr(second, "ct_in") == snk_model_addr(first, "ct_out") &&
+          snk_model_addr(second, "ct_b") == snk_model_addr(second, "ct_in") &&
+          snk_model_addr(second, "ctx") == snk_model_addr(first, "ctx") &&
+          snk_model_expect_level(second) == 2;
+    uint32_t beat[16];
+    for (long long off = 0; off < snk_model_output_size(second); off += 64) {
+      snk_model_expect_beat(second, 0, off, beat);
+      snk_model_actual_beat(second, 0, off, beat);
+    }
+    double err = snk_model_decode_error(second, 0, 1);
+    printf("%-44s max %.3e (2^%.1f)\n", "chain: square of a layer's output", err, log2(err));
+    ok &= snk_model_compare(second, 0) == 0 && err >= 0 && err < 1e-6;
+    check(ok, "chain: a MUL squares a layer's output at level 3");
+    snk_model_free(second);
+    snk_model_free(first);
+  }
+}
+
+/* The capacity examples of MUL in the interface specification, section "Examples" */
+static void check_mul_capacity(void) {
+  snk_build_t full = {64, 64, 512};
+  snk_build_t reduced = {8, 8, 4096};
+  snk_ctx_t ctx;
+  snk_plan_t p;
+  int code;
+
+  ctx = plan_ctx(14, 11, 4, 3);
+  snk_call_t call = {11, 1, 1, 1, 1, 1, 0, 0, 1};
+  code = snk_capacity_call(&full, &ctx, &call, 0, &p);
+  check(code == SNK_OK && p.resident == 113 && p.slots == 128 &&
+            p.placement == SNK_PLACE_RESIDENT && p.workspace == 0,
+        "MUL capacity: l = 11 at 2^14 runs resident in 113 of 128 slots");
+
+  ctx = plan_ctx(12, 31, 12, 3);
+  call.level = 31;
+  code = snk_capacity_call(&reduced, &ctx, &call, 3981312, &p);
+  check(code == SNK_OK && p.resident > 64 && p.spilled > 64 && p.spilled_outputs > 64 &&
+            p.streamed_first == 41 && p.j_max == 1 && p.groups == 1 && p.limbs == 216 &&
+            p.workspace == 3981312,
+        "MUL capacity: l = 31 on the reduced build streams in 41 slots and needs 216 limbs");
+  code = snk_capacity_call(&reduced, &ctx, &call, 3981312 - 64, &p);
+  check(code == SNK_ERR_CAPACITY, "MUL capacity: one beat less workspace is CAPACITY");
+  {
+    long long values_[] = {3, 12, 31, 12, 3, 1, 8, 8, 4096, 12};
+    PREDICT_NEED("MUL capacity: the reduced streamed MUL needs 3,981,312 bytes", 3981312ll, "op",
+                 "log_n", "top", "special", "dnum", "rescale", "lanes", "banks", "bank_rows",
+                 "max_log_n");
+    CASE("MUL streamed on the reduced build", 95, 1e-6, 0, "op", "log_n", "top", "special",
+         "dnum", "rescale", "lanes", "banks", "bank_rows", "max_log_n");
+  }
+  {
+    long long values_[] = {3, 12, 31, 12, 3, 1, 8, 8, 4096, 12, -2};
+    CASE("MUL streamed with exactly the workspace", 95, 1e-6, 0, "op", "log_n", "top", "special",
+         "dnum", "rescale", "lanes", "banks", "bank_rows", "max_log_n", "ws_size");
+  }
+  {
+    long long values_[] = {3, 12, 31, 12, 3, 1, 8, 8, 4096, 12, -3};
+    CASE("MUL streamed with a beat too little workspace", 95, 1, SNK_ERR_CAPACITY, "op",
+         "log_n", "top", "special", "dnum", "rescale", "lanes", "banks", "bank_rows",
+         "max_log_n", "ws_size");
+  }
+
+  /* The d1 slot keeps every MUL within the largest streamed placement at J = 1 */
+  {
+    static const int expect[6] = {49, 41, 27, 25, 24, 49};
+    int ok = 1;
+    for (int i = 0; i < 6; i++) {
+      const snk_build_t *build = i < 5 ? &full : &reduced;
+      int log_n = i < 5 ? 12 + i : 12;
+      for (int limbs = 1; limbs <= 32; limbs++) {
+        for (int dnum = 1; dnum <= 4; dnum++) {
+          for (int special = 1; special <= 32 && limbs + special <= 64; special++) {
+            snk_ctx_t c = plan_ctx(log_n, limbs - 1, special, dnum);
+            for (int n = 1; n <= limbs; n++) {
+              for (int rescale = 0; rescale <= 1; rescale++) {
+                snk_call_t mul = {n - 1, 1, 1, 1, rescale, 1, 0, 0, 1};
+                ok &= snk_streamed_slots(build, &c, &mul, 1) <= expect[i];
+              }
+            }
+          }
+        }
+      }
+    }
+    check(ok, "MUL capacity: no MUL streams larger at J = 1 than the table's largest");
+  }
+  snk_ctx_free(&ctx);
+}
+
 /* The accuracy layer; the decoded output goes to a file for the NumPy check */
 static int accuracy(const char *path) {
   int h = snk_model_new(2026);
@@ -1489,6 +1948,10 @@ int main(int argc, char **argv) {
   check_streamed();
   check_chain();
   check_keydir_order();
+  check_relin_key();
+  check_mul_split();
+  check_muls();
+  check_mul_capacity();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
