@@ -31,6 +31,7 @@ typedef struct {
   int bad_keydir;
   int bad_header;
   int bad_header_call;
+  int bad_desc;
   int after;
 
   /* MUL: level of B, square, relinearization marks and raw header scales */
@@ -237,6 +238,7 @@ int snk_model_set(int h, const char *name, long long value) {
       {"bad_keydir", NULL, &c->bad_keydir},
       {"bad_header", NULL, &c->bad_header},
       {"bad_header_call", NULL, &c->bad_header_call},
+      {"bad_desc", NULL, &c->bad_desc},
       {"after", NULL, &c->after},
       {"lanes", NULL, &c->lanes},
       {"banks", NULL, &c->banks},
@@ -826,8 +828,9 @@ static int find_header_call(const snk_case_t *c, int *entries_end) {
   return 1 + group * group_calls + group_calls - 1;
 }
 
-/* Address of the plaintext header that a bad_header fault spoils */
+/* Address of the plaintext header (or MUL input header) that a bad_header fault spoils */
 static uint64_t header_addr(const snk_case_t *c) {
+  if (c->op == 3) return c->bad_header_call ? c->addr_ct_b : c->addr_in;
   if (c->op == 2 || c->bad_header_call == 0) return c->addr_weight;
   int first = (c->bad_header_call - 1) * c->cv.per_group;
   return c->addr_mask + (uint64_t)first * snk_pt_bytes(&c->ctx, c->masks[0].level, 1);
@@ -893,10 +896,26 @@ static int context_fits_build(const snk_case_t *c) {
 static void spoil_header(snk_case_t *c) {
   uint64_t addr = header_addr(c);
   uint8_t *field = c->im.data + (addr - c->im.base) + (c->bad_header - 1);
-  if (c->bad_header == 3) {
+  if (c->op == 3 && c->bad_header == 2) {
+    *field = (uint8_t)(c->ctx.top + 1);
+  } else if (c->bad_header == 3) {
     *field = *field ? 0 : (uint8_t)c->ctx.special;
   } else {
     *field = (uint8_t)(*field + 1);
+  }
+}
+
+/*
+ * Spoils one descriptor field that the command unit checks: a reserved geometry byte, the mask
+ * field of a ROTSUM or MUL, or a flag of another opcode
+ */
+static void spoil_desc(snk_case_t *c) {
+  uint64_t d = c->addr_desc;
+  if (c->bad_desc == 1) snk_image_put_u8(&c->im, d + (c->op == 3 ? 8 : 20), 1);
+  if (c->bad_desc == 2) snk_image_put_addr(&c->im, d + 58, c->addr_in);
+  if (c->bad_desc == 3) {
+    uint8_t *flags = c->im.data + (d + 1 - c->im.base);
+    *flags |= c->op == 1 ? 4 : 2;
   }
 }
 
@@ -911,10 +930,18 @@ int snk_model_build(int h) {
     fprintf(stderr, "snk_model: case parameters out of range\n");
     return -1;
   }
-  if (c->op == 3 && (c->bad_keydir > 0 || c->mark_entry > 0 || c->mark_key > 0 || c->bad_header ||
+  int mul_header_ok = !c->bad_header ||
+                      (c->bad_header <= 2 && (c->bad_header_call == 0 || c->bad_header_call == 1) &&
+                       !(c->bad_header_call == 1 && c->square) &&
+                       !(c->bad_header_call == 0 && c->chained));
+  if (c->op == 3 && (c->bad_keydir > 0 || c->mark_entry > 0 || c->mark_key > 0 || !mul_header_ok ||
                      (c->chained && c->header_scale_a >= 0))) {
-    fprintf(stderr, "snk_model: a MUL has one directory entry, no weight header and, when "
-                    "chained, the earlier output's header\n");
+    fprintf(stderr, "snk_model: a MUL has one directory entry, spoils the header of A (0) or B "
+                    "(1) and, when chained, keeps the earlier output's header\n");
+    return -1;
+  }
+  if (c->bad_desc < 0 || c->bad_desc > 3 || (c->bad_desc == 2 && c->op == 1)) {
+    fprintf(stderr, "snk_model: bad_desc must be 1 to 3, and 2 only for ROTSUM or MUL\n");
     return -1;
   }
   if (snk_ctx_init(&c->ctx, c->log_n, c->top, c->special, c->dnum)) {
@@ -989,7 +1016,9 @@ int snk_model_build(int h) {
   int capacity = SNK_OK;
   if (desc_ok && level_ok)
     capacity = job_capacity(c, c->ws_size, &need, &failed_entry, &failed_call);
-  if (c->bad_header) {
+  if (c->bad_header && c->op == 3) {
+    c->header_call = -1;
+  } else if (c->bad_header) {
     c->header_call = desc_ok ? find_header_call(c, &c->header_end) : 0;
     if (c->bad_header < 1 || c->bad_header > 3 || c->header_call < 0) {
       fprintf(stderr, "snk_model: bad_header must be 1 to 3 and name a call with weights\n");
@@ -1028,6 +1057,12 @@ int snk_model_build(int h) {
   /* DESC and LEVEL first, then KEYDIR, weight headers and CAPACITY call by call */
   if (c->status == SNK_OK) c->status = first_fault(c, case_fault_entry(c));
 
+  /* The descriptor, and the input headers of a MUL, are checked before anything else */
+  if (c->bad_desc || (c->op == 3 && c->bad_header && desc_ok)) {
+    c->status = SNK_ERR_DESC;
+    c->run_status = SNK_ERR_DESC;
+  }
+
   c->out_bytes = snk_ct_bytes(ctx, output_level(c));
   c->expect_bytes = (uint8_t **)calloc(c->nout, sizeof(uint8_t *));
   c->actual = (uint8_t **)calloc(c->nout, sizeof(uint8_t *));
@@ -1044,6 +1079,7 @@ int snk_model_build(int h) {
 
   layout(c);
   if (c->bad_header && desc_ok) spoil_header(c);
+  if (c->bad_desc) spoil_desc(c);
   return 0;
 }
 

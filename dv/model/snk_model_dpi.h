@@ -89,9 +89,14 @@ void snk_model_drop_image(int h);
  *           mark_key      entry index whose key header RELIN flag is flipped (-1): the MUL
  *                         relinearization key loses it, the rotation key of a keyed ROTSUM or
  *                         CONV entry gains it
- *           bad_header    1 log_n, 2 q_limbs or 3 p_limbs made wrong in a weight header (0)
+ *           bad_header    1 log_n, 2 q_limbs or 3 p_limbs made wrong in a weight header (0);
+ *                         for MUL 1 log_n plus one or 2 level L + 1 in an input header
  *           bad_header_call  0 the first weight (ROTSUM, or a layer's kernel call), g + 1
- *                         the first mask of group g's placement (0)
+ *                         the first mask of group g's placement (0); for MUL 0 A, 1 B
+ *           bad_desc      descriptor field spoilt for DESC (0): 1 a reserved geometry byte
+ *                         (byte 8 of a MUL, 20 otherwise), 2 the mask field of a ROTSUM or MUL
+ *                         set to ct_in, 3 a flag of another opcode (RESCALE for CONV,
+ *                         DEPTHWISE otherwise)
  *   after         handle of an earlier built case (-1). Its first output is this case's
  *                 input (A of a MUL, whose B is then fresh at level_b unless square), and
  *                 its ring, secret and context object are shared; log_n, top, special,

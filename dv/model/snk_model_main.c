@@ -1270,6 +1270,26 @@ static void check_muls(void) {
           "MUL: KEYDIR before the call's CAPACITY");
   }
 
+  /* DESC from the descriptor and the input headers, ahead of LEVEL and KEYDIR */
+  {
+    static const char *const faults[6] = {"bad_desc", "bad_desc", "bad_desc", "bad_header",
+                                          "bad_header", "bad_header"};
+    static const long long values[6] = {1, 2, 3, 1, 2, 2};
+    int ok = 1;
+    for (int i = 0; i < 6; i++) {
+      int h = snk_model_new(96);
+      const char *names[] = {"op", "top", "special", "dnum", "rescale", "level", "mark_entry"};
+      long long fields[] = {3, 3, 2, 2, 1, 0, 0};
+      for (int f = 0; f < 7; f++) snk_model_set(h, names[f], fields[f]);
+      snk_model_set(h, faults[i], values[i]);
+      if (i == 5) snk_model_set(h, "bad_header_call", 1);
+      ok &= snk_model_build(h) == 0 && snk_model_expect_status(h) == SNK_ERR_DESC &&
+            snk_model_expect_keydir(h, 0) == SNK_ERR_DESC;
+      snk_model_free(h);
+    }
+    check(ok, "MUL: DESC of the descriptor and of either input header before LEVEL and KEYDIR");
+  }
+
   /* RELIN marks in a rotation sum and a layer */
   {
     const char *names[] = {"op", "top", "special", "dnum", "rotations", "rot0", "rot1",
