@@ -1,6 +1,7 @@
 // Hoisted key-switch expander. We load the conversion tables and the input
-// ciphertext, take c1 to coefficient form once (scaled by the digit hat
-// inverses), and then walk the extended basis limb by limb, special limbs first.
+// ciphertext (for a MUL, the two inputs, making their tensor product limb by
+// limb), take c1 to coefficient form once (scaled by the digit hat inverses), and
+// then walk the extended basis limb by limb, special limbs first.
 // The digit limbs of the next limb are made before the rotations of the current
 // one, so the NTT and the base converter work ahead of the key stream. Each Q
 // limb is finished by ModDown as soon as its accumulators are complete.
@@ -42,6 +43,7 @@ module snk_ks
   logic                     ntt_out_select;
   logic                     store_select;
   logic      [AxiAddrW-1:0] load_addr;
+  logic      [AxiAddrW-1:0] load_b_addr;
   logic      [AxiAddrW-1:0] store_addr;
   logic      [AxiAddrW-1:0] limb_offset;
   logic      [AxiAddrW-1:0] weight_limb_offset;
@@ -122,6 +124,7 @@ module snk_ks
       .store_select   (store_select),
       .weight_select  (weight_select),
       .load_addr      (load_addr),
+      .load_b_addr    (load_b_addr),
       .store_addr     (store_addr),
       .limb_offset    (limb_offset),
       .weight_obj_addr(weight_obj_addr),
@@ -178,11 +181,13 @@ module snk_ks
   logic weight_output_done;
   logic limb_done;
   logic prep_last_step;
+  logic tensor_last_step;
   logic keep_out;
   logic spill_output_done;
 
   assign digit_step_done = digit_owned || (fire && step == 3'd1);
   assign prep_last_step = cfg.spill ? (step == 3'd2) : (step == 3'd1);
+  assign tensor_last_step = (step == 3'd5);
   assign spill_output_done = plain_output || (fire && step == 3'd2 && poly);
 
   // A conversion of spilled limbs first loads them into the staging slots
@@ -209,6 +214,7 @@ module snk_ks
       ntt_out_select <= 1'b0;
       store_select <= 1'b0;
       load_addr <= '0;
+      load_b_addr <= '0;
       store_addr <= '0;
       limb_offset <= '0;
       weight_limb_offset <= '0;
@@ -242,6 +248,7 @@ module snk_ks
             poly <= 1'b0;
             step <= '0;
             load_addr <= cfg.ct_in_addr + AxiAddrW'(HeaderBytes);
+            load_b_addr <= cfg.ct_b_addr + AxiAddrW'(HeaderBytes);
             position <= first_position;
             digit_position <= first_position;
             state <= cfg.has_keyed ? KsLoadTable : KsLoadCt;
@@ -262,8 +269,24 @@ module snk_ks
           end
         end
 
+        // A MUL loads the four inputs of one Q limb and makes its tensor step
         KsLoadCt: begin
-          if (fire) begin
+          if (cfg.mul) begin
+            if (fire) begin
+              step <= step + 1'b1;
+              if (step == 3'd1 && cfg.square) begin
+                step <= 3'd4;
+              end
+              if (tensor_last_step) begin
+                step <= '0;
+                load_addr <= load_addr + cfg.limb_bytes;
+                load_b_addr <= load_b_addr + cfg.limb_bytes;
+                limb_offset <= cfg.key_special_offset;
+                weight_limb_offset <= cfg.out_poly_bytes;
+                state <= KsPrep;
+              end
+            end
+          end else if (fire) begin
             load_addr <= load_addr + cfg.limb_bytes;
             index <= index + 1'b1;
             if (index == cfg.num_q - 1'b1) begin
@@ -299,6 +322,8 @@ module snk_ks
                 own_digit <= '0;
                 own_offset <= '0;
                 state <= KsDigit;
+              end else if (cfg.mul) begin
+                state <= KsLoadCt;
               end
             end
           end

@@ -2,7 +2,8 @@
 // rotation and block we stream the 2*D key blocks and the weight blocks into
 // one set of the key ring, form the two inner products through the
 // automorphism, and add them into the accumulators of every output. A rotation
-// by 0 takes no key and scales c0 and c1 by P mod q_j instead.
+// by 0 takes no key and scales c0 and c1 by P mod q_j instead. The one term of a
+// MUL is keyed with Galois element 1 and adds P mod q_j times d0 and d1.
 module snk_ks_rot
   import snk_pkg::*;
   import snk_seq_expand_pkg::*;
@@ -49,7 +50,8 @@ module snk_ks_rot
     RotChain,
     RotC0,
     RotAcc,
-    RotZero
+    RotZero,
+    RotD1
   } rot_state_e;
 
   rot_state_e                state;
@@ -79,8 +81,8 @@ module snk_ks_rot
   dir_entry_t                entry_held;
   dir_entry_t                entry;
 
-  // Loop predicates
-  assign keyed = (galois != GaloisW'(1));
+  // Loop predicates; the relinearization key of a MUL has Galois element 1
+  assign keyed = (galois != GaloisW'(1)) || cfg.mul;
   assign dir_read = (state == RotFetch);
   assign dir_index = DirIdxW'(rotation);
   assign num_blocks = (LogNW + 4)'(1) << cfg.log_blocks;
@@ -132,6 +134,7 @@ module snk_ks_rot
   logic                   direct;
   logic                   chain_add;
   logic                   last_out;
+  logic                   mul_q;
 
   // With weights after ModDown every rotation is an output of its own, and
   // unit weights sum every rotation straight into the one output
@@ -140,6 +143,7 @@ module snk_ks_rot
   assign last_out = cfg.after || (output_index == cfg.outputs - 1'b1);
   assign chain_operand = direct ? acc_operand : temp_operand;
   assign chain_add = (digit != '0) || (cfg.unit_weight && !first_rotation);
+  assign mul_q = cfg.mul && !special;
 
 
   assign ring_slot_key = SlotW'(set) * SlotW'(cfg.ring_set_slots) + SlotW'({digit, poly});
@@ -265,6 +269,22 @@ module snk_ks_rot
         emit.uop.dst[0] = chain_operand;
         emit.sel = ConstPMod;
       end
+      // [P]*d1 into the second accumulator of a MUL
+      RotD1: begin
+        emit_valid = 1'b1;
+        emit.uop.op = LOP_MACC;
+        emit.uop.galois = galois;
+        emit.uop.src[0] = operand(
+          RegD1,
+          slot_row(
+            base_row[PoolD1], cfg.log_slot_rows, SlotW'(limb)
+          ),
+          last_limb && last_rotation && last_block
+        );
+        emit.uop.src[2] = chain_operand;
+        emit.uop.dst[0] = chain_operand;
+        emit.sel = ConstPMod;
+      end
       RotAcc: begin
         emit_valid = 1'b1;
         emit.uop.src[0] = temp_operand;
@@ -315,7 +335,8 @@ module snk_ks_rot
   // Loop counters
   assign block_end = (state == RotAcc && fire && poly && output_index == cfg.outputs - 1'b1) ||
       (state == RotZero && fire && poly && last_out && (step || !weight_loop)) ||
-      (state == RotChain && fire && poly && direct && digit == cfg.digits - 1'b1);
+      (state == RotChain && fire && poly && direct && !mul_q && digit == cfg.digits - 1'b1) ||
+      (state == RotD1 && fire);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -346,7 +367,8 @@ module snk_ks_rot
 
         RotFetch: state <= RotSetup;
 
-        // A rotation by 0 adds nothing to a special limb and is skipped
+        // A rotation by 0 adds nothing to a special limb and is skipped, but the
+        // term of a MUL is keyed on every limb
         RotSetup: begin
           galois <= entry.galois;
           digit <= '0;
@@ -356,7 +378,7 @@ module snk_ks_rot
           key_addr <= entry.key_addr + AxiAddrW'(HeaderBytes) + key_limb_offset + block_offset;
           weight_addr <= weight_rot_addr + AxiAddrW'(HeaderBytes) + weight_limb_offset +
               block_offset;
-          if (entry.galois == GaloisW'(1) && special) begin
+          if (entry.galois == GaloisW'(1) && special && !cfg.mul) begin
             if (last_rotation) begin
               state <= RotIdle;
               done  <= 1'b1;
@@ -365,7 +387,7 @@ module snk_ks_rot
               rotation <= rotation + 1'b1;
               weight_rot_addr <= weight_rot_addr + cfg.weight_rot_stride;
             end
-          end else if (entry.galois != GaloisW'(1)) begin
+          end else if (entry.galois != GaloisW'(1) || cfg.mul) begin
             state <= RotLoadKey;
           end else begin
             state <= weight_loop ? RotLoadWeight : RotZero;
@@ -404,6 +426,8 @@ module snk_ks_rot
               digit <= '0;
               if (!poly && !special) begin
                 state <= RotC0;
+              end else if (mul_q) begin
+                state <= RotD1;
               end else if (direct) begin
                 poly  <= 1'b1;
                 state <= RotChain;

@@ -24,6 +24,7 @@ module snk_ks_uop
     input logic                      store_select,
     input logic                      weight_select,
     input logic      [ AxiAddrW-1:0] load_addr,
+    input logic      [ AxiAddrW-1:0] load_b_addr,
     input logic      [ AxiAddrW-1:0] store_addr,
     input logic      [ AxiAddrW-1:0] limb_offset,
     input logic      [ AxiAddrW-1:0] weight_obj_addr,
@@ -230,6 +231,51 @@ module snk_ks_uop
   assign coef_ws_last = digit_last_conversion && stage_last;
   assign acc_ws_last = last_position && last_conversion && poly && stage_last;
 
+  // Tensor inputs of a MUL limb: a0 and b0 in entries 0 and 1 of ring set 0, a1 and
+  // b1 in set 1. They take the regions of key loads into the same entries, so the
+  // first key blocks wait for the last tensor step's reads.
+  operand_t tensor_load;
+  operand_t tensor_a0;
+  operand_t tensor_b0;
+  operand_t tensor_a1;
+  operand_t tensor_b1;
+  logic     tensor_set;
+  logic     tensor_entry;
+
+  function automatic operand_t ring_entry(input logic [SpadRowW-1:0] base,
+                                          input logic [LogNW-1:0] log_rows,
+                                          input logic [CountW-1:0] set_slots, input logic set,
+                                          input logic entry, input logic last_read);
+    return operand(
+        RegRing + (set ? RegionW'(RingSetMax) : '0) + RegionW'(entry),
+        slot_row(
+            base, log_rows, (set ? SlotW'(set_slots) : '0) + SlotW'(entry)
+        ),
+        last_read
+    );
+  endfunction
+
+  // Loads in steps 0 to 3: a0, a1, b0, b1
+  assign tensor_set = step[0];
+  assign tensor_entry = step[1];
+  assign tensor_load = ring_entry(
+      base_row[PoolRing], cfg.log_slot_rows, cfg.ring_set_slots, tensor_set, tensor_entry, 1'b0
+  );
+
+  // A square reads a0 and a1 again for b0 and b1; the second tensor micro-op is the last reader
+  assign tensor_a0 = ring_entry(
+      base_row[PoolRing], cfg.log_slot_rows, cfg.ring_set_slots, 1'b0, 1'b0, step == 3'd5
+  );
+  assign tensor_b0 = ring_entry(
+      base_row[PoolRing], cfg.log_slot_rows, cfg.ring_set_slots, 1'b0, !cfg.square, step == 3'd5
+  );
+  assign tensor_a1 = ring_entry(
+      base_row[PoolRing], cfg.log_slot_rows, cfg.ring_set_slots, 1'b1, 1'b0, step == 3'd5
+  );
+  assign tensor_b1 = ring_entry(
+      base_row[PoolRing], cfg.log_slot_rows, cfg.ring_set_slots, 1'b1, !cfg.square, step == 3'd5
+  );
+
   // Micro-ops of the limb loop
   always_comb begin
     emit = '0;
@@ -259,15 +305,42 @@ module snk_ks_uop
         emit.idx = '0;
         emit.uop.unit = UNIT_DMA_RD;
         emit.uop.op = DmaOpLoad;
-        emit.uop.dst[0] = operand(
-          poly ? RegC1 : RegC0,
-          slot_row(
-            base_row[poly?PoolC1 : PoolC0], cfg.log_slot_rows, SlotW'(index)
-          ),
-          1'b0
-        );
-        emit.uop.src[0] = ws_operand(load_ws, base_row[PoolC0]);
-        emit.uop.mem_addr = load_addr;
+        if (!cfg.mul) begin
+          emit.uop.dst[0] = operand(
+            poly ? RegC1 : RegC0,
+            slot_row(
+              base_row[poly?PoolC1 : PoolC0], cfg.log_slot_rows, SlotW'(index)
+            ),
+            1'b0
+          );
+          emit.uop.src[0] = ws_operand(load_ws, base_row[PoolC0]);
+          emit.uop.mem_addr = load_addr;
+        end else if (step < 3'd4) begin
+          emit.uop.dst[0]   = tensor_load;
+          emit.uop.mem_addr = tensor_entry ? load_b_addr : load_addr;
+          if (tensor_set) begin
+            emit.mem_offset = tensor_entry ? cfg.b_poly_bytes : cfg.a_poly_bytes;
+          end
+        end else begin
+          // Tensor step, d1 first
+          emit.uop.prime = PrimeIdxW'(index);
+          emit.idx = PrimeIdxW'(index);
+          emit.uop.unit = UNIT_LANES;
+          emit.uop.op = (step == 3'd4) ? LOP_TENSOR1 : LOP_TENSOR0;
+          emit.uop.src[0] = tensor_a0;
+          emit.uop.src[1] = tensor_b0;
+          emit.uop.src[2] = tensor_a1;
+          emit.uop.src[3] = tensor_b1;
+          if (step == 3'd4) begin
+            emit.uop.dst[0] =
+                operand(RegD1, slot_row(base_row[PoolD1], cfg.log_slot_rows, SlotW'(index)), 1'b0);
+          end else begin
+            emit.uop.dst[0] =
+                operand(RegC0, slot_row(base_row[PoolC0], cfg.log_slot_rows, SlotW'(index)), 1'b0);
+            emit.uop.dst[1] =
+                operand(RegC1, slot_row(base_row[PoolC1], cfg.log_slot_rows, SlotW'(index)), 1'b0);
+          end
+        end
       end
 
       // c1 times its digit hat inverse, then to coefficient form; spilled, the
