@@ -48,6 +48,7 @@ rtl/snk_ntt_twiddle.sv
 rtl/snk_ntt_write_buffer.sv
 rtl/snk_pwr.sv
 rtl/snk_rescale.sv
+rtl/snk_seq_mul.sv
 rtl/snk_seq.sv
 rtl/snk_seq_dispatch.sv
 rtl/snk_seq_expand.sv

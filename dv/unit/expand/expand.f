@@ -13,6 +13,7 @@ rtl/snk_ks.sv
 rtl/snk_ks_stream_uop.sv
 rtl/snk_ks_stream.sv
 rtl/snk_rescale.sv
+rtl/snk_seq_mul.sv
 rtl/snk_seq_layer.sv
 rtl/snk_seq_layer_add.sv
 rtl/snk_seq_expand_setup.sv
