@@ -80,8 +80,15 @@ module snk_ks_stream
   logic                         fetched;
   dir_entry_t                   entry_held;
   dir_entry_t                   entry;
+  logic          [AxiAddrW-1:0] input_base;
+  logic                         relin;
 
   assign fire = emit_valid && emit_ready;
+
+  // A MUL reads the tensor object in the workspace, which has no header, and its
+  // one term is keyed although its Galois element is 1
+  assign input_base = cfg.mul ? cfg.ws_mul_addr : cfg.ct_in_addr + AxiAddrW'(HeaderBytes);
+  assign relin = cfg.mul;
 
   // Micro-ops of the loop, and its predicates
   stream_loop_t  loop;
@@ -253,10 +260,10 @@ module snk_ks_stream
             last_keyed_group <= cfg.groups - 1'b1;
             index <= '0;
             group_first <= '0;
-            load_addr <= cfg.ct_in_addr + AxiAddrW'(HeaderBytes) + cfg.out_poly_bytes;
+            load_addr <= input_base + cfg.out_poly_bytes;
             state <= cfg.has_keyed ? StTable : cfg.copy_input ? StCopy : StGroup;
             if (!cfg.has_keyed && cfg.copy_input) begin
-              load_addr <= cfg.ct_in_addr + AxiAddrW'(HeaderBytes);
+              load_addr <= input_base;
             end
           end else begin
             group <= group + 1'b1;
@@ -273,8 +280,7 @@ module snk_ks_stream
               group <= '0;
               group_first <= '0;
               index <= '0;
-              load_addr <= cfg.ct_in_addr + AxiAddrW'(HeaderBytes) +
-                  (cfg.has_keyed ? cfg.out_poly_bytes : '0);
+              load_addr <= input_base + (cfg.has_keyed ? cfg.out_poly_bytes : '0);
               state <= cfg.has_keyed ? StTable : cfg.copy_input ? StCopy : StGroup;
             end
           end
@@ -309,7 +315,7 @@ module snk_ks_stream
               index <= index + 1'b1;
               if (index == cfg.num_q - 1'b1) begin
                 index <= '0;
-                load_addr <= cfg.ct_in_addr + AxiAddrW'(HeaderBytes);
+                load_addr <= input_base;
                 state <= cfg.copy_input ? StCopy : StGroup;
               end
             end
@@ -410,10 +416,11 @@ module snk_ks_stream
           end
         end
 
+        // c0 and c1, then d1 in a MUL
         StInputs: begin
           if (fire) begin
             step <= step + 1'b1;
-            if (step == 3'd1) begin
+            if (step == (relin ? 3'd2 : 3'd1)) begin
               step <= '0;
               acc <= '0;
               poly <= 1'b0;
@@ -474,7 +481,7 @@ module snk_ks_stream
           key_addr <= entry.key_addr + AxiAddrW'(HeaderBytes) + key_limb_offset +
               AxiAddrW'(block) * AxiAddrW'(BlockBytes);
           weight_addr <= rotation_weight_addr + AxiAddrW'(block) * AxiAddrW'(BlockBytes);
-          if (entry.galois == GaloisW'(1) && special) begin
+          if (entry.galois == GaloisW'(1) && special && !relin) begin
             if (last_rotation) begin
               state <= StSpecialEnd;
             end else begin
@@ -482,7 +489,7 @@ module snk_ks_stream
               rotation <= rotation + 1'b1;
               rotation_offset <= rotation_offset_next;
             end
-          end else if (entry.galois != GaloisW'(1)) begin
+          end else if (entry.galois != GaloisW'(1) || relin) begin
             state <= StRotKey;
           end else begin
             state <= weight_loop ? StRotWeight : StRotZero;
@@ -519,7 +526,7 @@ module snk_ks_stream
             digit <= digit + 1'b1;
             if (digit == cfg.digits - 1'b1) begin
               digit <= '0;
-              if (!poly && !special) begin
+              if ((!poly || relin) && !special) begin
                 state <= StRotC0;
               end else if (direct) begin
                 poly  <= 1'b1;
@@ -775,9 +782,11 @@ module snk_ks_stream
     input_limb_next <= input_limb_offset + cfg.limb_bytes;
   end
 
-  // A block ends after the last accumulator of its second polynomial
+  // A block ends after the last accumulator of its second polynomial. In a MUL
+  // the d1 term ends a block of a Q limb.
   assign block_end = (state == StRotAcc && fire && poly && last_acc) ||
       (state == StRotZero && fire && poly && last_acc && (step != 3'd0 || !weight_loop)) ||
-      (state == StRotChain && fire && poly && direct && digit == cfg.digits - 1'b1);
+      (state == StRotChain && fire && poly && direct && digit == cfg.digits - 1'b1 &&
+       (special || !relin)) || (state == StRotC0 && fire && poly);
 
 endmodule

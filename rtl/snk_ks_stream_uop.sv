@@ -265,6 +265,7 @@ module snk_ks_stream_uop
   operand_t             digit_write;
   operand_t             c0_operand;
   operand_t             c1_operand;
+  operand_t             d1_operand;
   operand_t             acc_operand;
   operand_t             temp_operand;
   operand_t             chain_operand;
@@ -300,6 +301,7 @@ module snk_ks_stream_uop
       RegPartialDown, slot_row(base_row[PoolPartialDown], log_rows, down_slot), 1'b0
   );
   assign c0_operand = operand(RegC0, base_row[PoolC0], 1'b0);
+  assign d1_operand = operand(RegD1, base_row[PoolD1], 1'b0);
   assign c1_operand = cfg.has_keyed ? operand(
       RegDigit + RegionW'({buffer, own_digit[1:0]}),
       slot_row(
@@ -367,6 +369,7 @@ module snk_ks_stream_uop
   logic     [AxiAddrW-1:0] out_base;
   logic     [AxiAddrW-1:0] out_offset;
   logic                    input_from_copy;
+  logic     [AxiAddrW-1:0] input_base;
   ws_ref_t                 load_ws;
   logic                    input_last;
   operand_t                input_source;
@@ -386,11 +389,17 @@ module snk_ks_stream_uop
       input_limb_offset;
   assign out_offset = addr_times(cfg.out_stride, output_index);
   assign input_from_copy = cfg.copy_input;
+  assign input_base = cfg.mul ? cfg.ws_mul_addr : cfg.ct_in_addr + AxiAddrW'(HeaderBytes);
 
-  // Loads of the input, from ct_in or from the copy
+  // Loads of the input, from ct_in, the copy or the tensor object of a MUL
   always_comb begin
     load_ws = cfg.ws_in;
     load_ws.last_read = cfg.ws_in.last_read && input_last;
+    if (cfg.mul) begin
+      load_ws.valid = 1'b1;
+      load_ws.region = RegWsMul;
+      load_ws.last_read = input_last;
+    end
   end
   assign input_source = ws_operand(load_ws, base_row[PoolC0]);
   assign copy_source = operand(
@@ -398,7 +407,9 @@ module snk_ks_stream_uop
   );
 
   always_comb begin
-    if (cfg.copy_input) begin
+    if (cfg.mul) begin
+      input_last = (state == StInputs) && last_group && limb == cfg.num_q - 1'b1 && step == 3'd2;
+    end else if (cfg.copy_input) begin
       input_last = (state == StCopy) && index == cfg.num_q - 1'b1 &&
           (cfg.has_keyed || poly) && step == 3'd0;
     end else begin
@@ -564,20 +575,21 @@ module snk_ks_stream_uop
         end
       end
 
-      // c0 and c1 of a Q limb, c1 into the slot of the digit that owns it
+      // c0 and c1 of a Q limb, c1 into the slot of the digit that owns it, and d1
+      // of a MUL into its own slot
       StInputs: begin
         emit_valid = 1'b1;
         emit.uop.unit = UNIT_DMA_RD;
         emit.uop.op = DmaOpLoad;
         emit.uop.src[0] = input_from_copy ? copy_source : input_source;
-        emit.uop.dst[0] = (step == 3'd0) ? c0_operand : c1_operand;
+        emit.uop.dst[0] = (step == 3'd0) ? c0_operand : (step == 3'd1) ? c1_operand : d1_operand;
         if (input_from_copy) begin
           emit.uop.mem_addr = cfg.ws_copy_addr;
           emit.mem_offset = spill_limb_offset(
               cfg.log_n, ((step == 3'd0) ? '0 : WsLimbW'(cfg.num_q)) + WsLimbW'(limb));
         end else begin
-          emit.uop.mem_addr = cfg.ct_in_addr + AxiAddrW'(HeaderBytes) +
-              ((step == 3'd0) ? '0 : cfg.out_poly_bytes);
+          emit.uop.mem_addr = input_base + ((step == 3'd0) ? '0 : (step == 3'd1) ?
+              cfg.out_poly_bytes : cfg.out_poly_bytes << 1);
           emit.mem_offset = input_limb_offset;
         end
       end
@@ -659,6 +671,7 @@ module snk_ks_stream_uop
         emit.uop.dst[0] = chain_operand;
       end
 
+      // [P] times c0 into the first accumulator, and in a MUL d1 into the second
       StRotC0: begin
         emit_valid = 1'b1;
         emit.uop.unit = UNIT_LANES;
@@ -666,7 +679,7 @@ module snk_ks_stream_uop
         emit.uop.num_rows = block_num_rows;
         emit.uop.op = LOP_MACC;
         emit.uop.galois = galois;
-        emit.uop.src[0] = c0_operand;
+        emit.uop.src[0] = poly ? d1_operand : c0_operand;
         emit.uop.src[0].last_read = last_rotation && last_block;
         emit.uop.src[2] = chain_operand;
         emit.uop.dst[0] = chain_operand;
