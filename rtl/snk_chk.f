@@ -9,4 +9,5 @@ rtl/chk/snk_modmul_chk.sv
 rtl/chk/snk_ntt_chk.sv
 rtl/chk/snk_pwr_chk.sv
 rtl/chk/snk_seq_chk.sv
+rtl/chk/snk_seq_mul_chk.sv
 rtl/chk/snk_spad_chk.sv

@@ -1,0 +1,75 @@
+// Assertions on the tensor pre-pass of a streamed MUL
+module snk_seq_mul_chk
+  import snk_pkg::*;
+  import snk_seq_expand_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+
+    input logic  start,
+    input logic  done,
+    input logic  idle,
+    input logic  emit_valid,
+    input logic  emit_ready,
+    input emit_t emit
+);
+
+  uop_t uop;
+
+  assign uop = emit.uop;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || clear);
+
+  // Stream handshake
+  assert property (emit_valid && !emit_ready |=> emit_valid && $stable(emit))
+  else $error("pre-pass micro-op changed or dropped before it was taken");
+
+  assert property (start |-> idle)
+  else $error("pre-pass started while running");
+
+  assert property (done |-> idle)
+  else $error("pre-pass done while running");
+
+  assert property (done |=> !done)
+  else $error("pre-pass done longer than one cycle");
+
+  assert property (idle |-> !emit_valid)
+  else $error("pre-pass micro-op offered while idle");
+
+  // Operand shapes of the tensor step
+  assert property (emit_valid && uop.unit == UNIT_LANES |-> (uop.op == LOP_TENSOR0 ||
+                   uop.op == LOP_TENSOR1) && uop.galois == GaloisW'(1) && uop.src[0].valid &&
+                   uop.src[1].valid && uop.src[2].valid && uop.src[3].valid && uop.dst[0].valid)
+  else $error("tensor micro-op without its four sources or at a Galois element other than 1");
+
+  assert property (emit_valid && uop.unit == UNIT_LANES && uop.op == LOP_TENSOR0 |->
+                   uop.dst[0] == uop.src[0] && uop.dst[1].valid &&
+                   uop.dst[1].row == uop.src[2].row && uop.dst[1].region == uop.src[2].region)
+  else $error("LOP_TENSOR0 not in place over a0 and a1");
+
+  assert property (emit_valid && uop.unit == UNIT_DMA_WR |-> uop.dst[0].valid &&
+                   uop.dst[0].region == RegWsMul && uop.src[0].last_read)
+  else $error("pre-pass store without the tensor object's region or its last read");
+
+  assert property (emit_valid && uop.unit == UNIT_DMA_RD |-> !uop.src[0].valid && uop.dst[0].valid)
+  else $error("pre-pass load without its slot");
+
+  c_mode_square :
+  cover property (emit_valid && emit_ready && uop.op == LOP_TENSOR0 && uop.src[1] == uop.src[0]);
+
+endmodule
+
+bind snk_seq_mul snk_seq_mul_chk u_seq_mul_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .clear     (clear),
+    .start     (start),
+    .done      (done),
+    .idle      (state == MlIdle),
+    .emit_valid(emit_valid),
+    .emit_ready(emit_ready),
+    .emit      (emit)
+);
