@@ -13,9 +13,11 @@ rtl/snk_ks.sv
 rtl/snk_ks_stream_uop.sv
 rtl/snk_ks_stream.sv
 rtl/snk_rescale.sv
+rtl/snk_seq_mul.sv
 rtl/snk_seq_layer.sv
 rtl/snk_seq_layer_add.sv
 rtl/snk_seq_expand_setup.sv
 rtl/snk_seq_expand.sv
 rtl/chk/snk_expand_chk.sv
+rtl/chk/snk_seq_mul_chk.sv
 dv/unit/expand/tb_expand.sv
