@@ -8,7 +8,8 @@ RTL_full := rtl/snk_rtl.f
 RTL_reduced := rtl/snk_reduced.f
 SIM_FILES := rtl/snk_chk.f
 
-.PHONY: all lint test test-rows test-release test-model accuracy stream-rotsum stream-conv stream-layer elab formal clean
+.PHONY: all lint test test-rows test-mul-accuracy test-release test-model accuracy stream-rotsum stream-conv stream-layer \
+  stream-mul elab formal clean
 
 all: lint test elab
 
@@ -26,11 +27,18 @@ lint-slang-%:
 # The model checks run on one core, so CI runs them beside the rows with make -j2.
 TEST_SIMULATORS ?= sim verilator
 
-test: test-model test-rows
+test: test-model test-rows test-mul-accuracy
+
+# The MUL accuracy row writes its decrypted product here, and NumPy checks it after the rows
+MUL_DUMP := build/tests/top-mul_accuracy.txt
 
 test-rows:
+	rm -f $(MUL_DUMP)
 	$(PYTHON) dv/run_tests.py --list dv/tests.txt --known dv/known_failures.txt --build $(BUILD)/tests \
 	  --simulators "$(TEST_SIMULATORS)"
+
+test-mul-accuracy: test-rows
+	$(PYTHON) dv/model/mul_accuracy.py $(MUL_DUMP)
 
 # More random seeds, a strict-read row and Verilator runs of tests that CI runs in the
 # simulator, outside CI for their time
@@ -67,7 +75,7 @@ accuracy:
 # Each target runs its one row in a build folder of its own, so they can run side by side.
 LONG_TIMEOUT ?= 14400
 
-stream-rotsum stream-conv stream-layer: stream-%:
+stream-rotsum stream-conv stream-layer stream-mul: stream-%:
 	$(PYTHON) dv/run_tests.py --list dv/tests_long.txt --known /dev/null --build build/long-$* \
 	  --only '^top-stream_$*_2p16$$' --jobs 1 --timeout $(LONG_TIMEOUT)
 

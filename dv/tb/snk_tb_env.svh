@@ -408,6 +408,19 @@
     end
   endtask
 
+  // Decrypted output against the model's float64 result, after the limbs have matched
+  function automatic void check_decoded(input job_t job, input string where, input real bound);
+    real mean_error;
+    real max_error;
+    void'(snk_tb_model_collect(job.handle, 0, output_addr(job, 0)));
+    mean_error = snk_model_decode_error(job.handle, 0, 0);
+    max_error = snk_model_decode_error(job.handle, 0, 1);
+    note(where, $sformatf("decoded output: mean absolute error 2^%0.2f, maximum 2^%0.2f",
+                          $ln(mean_error) / $ln(2.0), $ln(max_error) / $ln(2.0)));
+    if (!(max_error <= bound))
+      fail(where, $sformatf("decoded output off by up to %g against float64, bound %g", max_error, bound));
+  endfunction
+
   function automatic bit job_irq(input job_t job);
     snk_desc desc = new();
     desc.load(job.desc);

@@ -37,6 +37,7 @@
 `include "test_outcomes.svh"
 `include "test_streamed.svh"
 `include "test_spill.svh"
+`include "test_mul.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -105,6 +106,18 @@
       "stream_layer_2p16": test_stream_layer_2p16();
       "spill_outputs": test_spill_outputs();
       "spill_special": test_spill_special();
+      "mul": test_mul();
+      "mul_levels": test_mul_levels();
+      "mul_errors": test_mul_errors();
+      "mul_capacity": test_mul_capacity();
+      "mul_all_limbs": test_mul_all_limbs();
+      "mul_conv_square": test_mul_conv_square();
+      "mul_abort": test_mul_abort();
+      "mul_rd_error": test_mul_rd_error();
+      "mul_reset": test_mul_reset();
+      "mul_perf": test_mul_perf();
+      "mul_accuracy": test_mul_accuracy();
+      "stream_mul_2p16": test_stream_mul_2p16();
       default: fail("tb", $sformatf("no test named %s", name));
     endcase
   endtask

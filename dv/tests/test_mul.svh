@@ -1,0 +1,760 @@
+// Ciphertext multiplication: products, squares, levels, errors, placements, stops and targets
+
+  // The product of two fresh inputs in [-1, 1] is small, so this only catches a wrong key or a
+  // limb mixed up that still passes the compare, such as the model and the engine agreeing on
+  // a wrong key switch
+  localparam real MulLooseBound = 2.0 ** -10;
+
+  function automatic void setup_mul(input int handle, input int unsigned log_n, input int unsigned top,
+                                    input int unsigned special, input int unsigned dnum, input int level,
+                                    input int level_b, input bit square, input bit rescale);
+    case_set(handle, "op", int'(DescOpMul));
+    case_set(handle, "log_n", log_n);
+    case_set(handle, "top", top);
+    case_set(handle, "special", special);
+    case_set(handle, "dnum", dnum);
+    if (level >= 0) case_set(handle, "level", level);
+    if (level_b >= 0) case_set(handle, "level_b", level_b);
+    case_set(handle, "square", square);
+    case_set(handle, "rescale", rescale);
+  endfunction
+
+  function automatic string mul_text(input int unsigned top, input int unsigned special,
+                                     input int unsigned dnum, input int level, input int level_b,
+                                     input bit square, input bit rescale);
+    return $sformatf("%s L %0d, level %0d%s, %0d special, dnum %0d, %s", square ? "square" : "MUL",
+                     top, level < 0 ? top : level,
+                     (square || level_b < 0) ? "" : $sformatf(" and %0d", level_b), special, dnum,
+                     rescale ? "with RESCALE" : "without RESCALE");
+  endfunction
+
+  // The decoded product means something only while the output's modulus holds its scale
+  function automatic bit product_decodes(input job_t job);
+    int unsigned level = snk_model_expect_level(job.handle);
+    longint unsigned scale = snk_model_expect_scale(job.handle);
+    return 36 * (level + 1) >= (scale >> 32) + 24;
+  endfunction
+
+  // Jobs in one ring, each bit-exact with the model and its decoded product near float64
+  task automatic run_mul_jobs(input string where, input job_t jobs[$], input bit decode[$],
+                              input longint unsigned limit);
+    ring_setup(8);
+    host.write_reg("IRQ_ENABLE", host.field_value("IRQ.DONE", 1) | host.field_value("IRQ.ERROR", 1));
+    foreach (jobs[i]) poison_outputs(jobs[i]);
+    foreach (jobs[i]) post_job(jobs[i]);
+    set_enable(1);
+    doorbell();
+    finish_jobs(jobs, limit);
+    foreach (jobs[i])
+      if (decode[i] && snk_model_expect_status(jobs[i].handle) == constant("ERR_NONE") &&
+          product_decodes(jobs[i]))
+        check_decoded(jobs[i], where, MulLooseBound);
+    foreach (jobs[i]) snk_model_free(jobs[i].handle);
+  endtask
+
+  function automatic bit add_mul(input string where, input int unsigned seed, input int unsigned tag,
+                                 input int unsigned top, input int unsigned special,
+                                 input int unsigned dnum, input int level, input int level_b,
+                                 input bit square, input bit rescale, input int unsigned slot,
+                                 inout job_t jobs[$], inout bit decode[$]);
+    job_t job;
+    int handle = new_case(seed);
+    setup_mul(handle, 12, top, special, dnum, level, level_b, square, rescale);
+    case_set(handle, "tag", tag);
+    note(where, $sformatf("job %0d: %s", jobs.size(), mul_text(top, special, dnum, level, level_b, square,
+                                                              rescale)));
+    if (!load_case(handle, CaseBase + slot * CaseSpacing, job)) return 0;
+    jobs.push_back(job);
+    decode.push_back(1);
+    return 1;
+  endfunction
+
+  // Products and squares at N = 2^12, with and without RESCALE, on 5 limbs in two digits of 3
+  // and 2
+  task automatic test_mul();
+    job_t jobs[$];
+    bit decode[$];
+
+    watchdog.set_budget(4_000_000, "mul");
+    mem.set_latency(random.range(20, 120), random.range(10, 60));
+    mem.set_stalls(random.range(0, 30), random.range(0, 30), random.range(0, 30), random.range(0, 30),
+                   random.range(0, 30));
+    if (!add_mul("test_mul", seed_value * 7 + 1, 32'h3a00_0001, 4, 3, 2, -1, -1, 0, 1, 0, jobs, decode)) return;
+    if (!add_mul("test_mul", seed_value * 7 + 2, 32'h3a00_0002, 4, 3, 2, -1, -1, 0, 0, 1, jobs, decode)) return;
+    if (!add_mul("test_mul", seed_value * 7 + 3, 32'h3a00_0003, 4, 3, 2, -1, -1, 1, 1, 2, jobs, decode)) return;
+    if (!add_mul("test_mul", seed_value * 7 + 4, 32'h3a00_0004, 4, 3, 2, -1, -1, 1, 0, 3, jobs, decode)) return;
+    run_mul_jobs("test_mul", jobs, decode, 1_500_000);
+  endtask
+
+  // Inputs at different levels both ways, final digits of one limb, level 0 without RESCALE,
+  // and a scale sum that wraps in its 48 bits
+  task automatic test_mul_levels();
+    job_t jobs[$];
+    bit decode[$];
+    job_t job;
+    int handle;
+    longint unsigned scale_a = 64'h8014_0000_0000 + random.range(0, 32'hffff_ffff);
+    longint unsigned scale_b = 64'h8014_0000_0000 + random.range(0, 32'hffff_ffff);
+
+    watchdog.set_budget(4_000_000, "mul_levels");
+    mem.set_latency(random.range(20, 120), random.range(10, 60));
+    mem.set_stalls(random.range(0, 20), random.range(0, 20), random.range(0, 20), random.range(0, 20),
+                   random.range(0, 20));
+
+    // A below B, then B below A; at level 3 (4 limbs in digits of 3) the final digit holds one
+    if (!add_mul("test_mul_levels", seed_value * 11 + 1, 32'h3b00_0001, 5, 2, 2, 3, 5, 0, 1, 0, jobs, decode))
+      return;
+    if (!add_mul("test_mul_levels", seed_value * 11 + 2, 32'h3b00_0002, 5, 2, 2, 5, 1, 0, 0, 1, jobs, decode))
+      return;
+
+    // 7 limbs in digits of 3, 3 and 1, and 6 limbs in four digits of 2, 2, 1 and 1 at level 5
+    if (!add_mul("test_mul_levels", seed_value * 11 + 3, 32'h3b00_0003, 6, 3, 3, -1, -1, 0, 1, 2, jobs, decode))
+      return;
+    if (!add_mul("test_mul_levels", seed_value * 11 + 4, 32'h3b00_0004, 7, 4, 4, 5, -1, 1, 1, 3, jobs, decode))
+      return;
+
+    // Level 0 runs without RESCALE; its product at twice the scale does not decode on one limb
+    if (!add_mul("test_mul_levels", seed_value * 11 + 5, 32'h3b00_0005, 3, 2, 2, 0, 0, 0, 0, 4, jobs, decode))
+      return;
+    if (!add_mul("test_mul_levels", seed_value * 11 + 6, 32'h3b00_0006, 3, 2, 2, 2, 0, 0, 0, 5, jobs, decode))
+      return;
+
+    // Header scales whose sum passes 2^48 by about 40 in log2, so it stays above the rescale's
+    // log2 q once wrapped: the record and header take it modulo 2^48
+    handle = new_case(seed_value * 11 + 7);
+    setup_mul(handle, 12, 3, 2, 2, -1, -1, 0, 1);
+    case_set(handle, "header_scale_a", longint'(scale_a));
+    case_set(handle, "header_scale_b", longint'(scale_b));
+    case_set(handle, "tag", 32'h3b00_0007);
+    note("test_mul_levels", $sformatf("job %0d: MUL with header scales %h and %h, RESCALE", jobs.size(),
+                                      scale_a, scale_b));
+    if (!load_case(handle, CaseBase + 6 * CaseSpacing, job)) return;
+    if (snk_model_expect_scale(handle) >= scale_a + scale_b - (longint'(1) << 48))
+      fail("test_mul_levels", $sformatf("the model gives scale %h for header scales %h and %h, which do not wrap",
+                                        snk_model_expect_scale(handle), scale_a, scale_b));
+    jobs.push_back(job);
+    decode.push_back(0);
+    run_mul_jobs("test_mul_levels", jobs, decode, 1_500_000);
+  endtask
+
+  // Runs a job that must fail before it writes any output, and checks the record, the posted
+  // code and the poisoned output header
+  task automatic expect_mul_stop(input string what, input job_t job, input snk_desc desc,
+                                 input int unsigned code);
+    record_t record;
+    int unsigned pending = host.field_value("IRQ.ERROR", 1);
+    if ((desc.get("DESC_FLAGS", 1) & constant("FLAG_IRQ")) != 0) pending |= host.field_value("IRQ.DONE", 1);
+    poison_outputs(job);
+    void'(post(desc));
+    doorbell();
+    expect_record(desc.get("DESC_TAG", 4), code, 1_500_000, record);
+    expect_quiet("test_mul_errors");
+    wait_status("STATUS.HALTED", 1, 2000);
+    expect_halted(code);
+    wait_irq(200);
+    service_irq(pending);
+    clear_error();
+    for (int i = 0; i < 64; i++) begin
+      if (snk_tb_mem_byte(output_addr(job, 0) + i) != 8'hff) begin
+        fail("test_mul_errors", $sformatf("%s: the output header was written", what));
+        break;
+      end
+    end
+    note("test_mul_errors", $sformatf("%s: %s", what, record_text(record)));
+  endtask
+
+  // A case that the model itself expects to fail with the given code
+  task automatic expect_model_stop(input string what, input int handle, input int unsigned slot,
+                                   input int unsigned code);
+    job_t job;
+    snk_desc desc = new();
+    if (!load_case(handle, CaseBase + slot * CaseSpacing, job)) return;
+    if (snk_model_expect_status(handle) != code)
+      fail("test_mul_errors", $sformatf("%s: the model expects status %0d, not %0d", what,
+                                        snk_model_expect_status(handle), code));
+    desc.load(job.desc);
+    expect_mul_stop(what, job, desc, code);
+    snk_model_free(handle);
+  endtask
+
+  // A rotation sum by 0 and by a drawn amount, with a RELIN mark where none belongs
+  task automatic rotsum_mark(input string what, input string mark, input int entry, input int unsigned seed,
+                             input int unsigned tag, input int unsigned slot);
+    int handle = new_case(seed);
+    int unsigned slots = (1 << 12) / 2;
+    setup_rotsum(handle, 3, 2, 2, 2, 1);
+    case_set(handle, "rot0", 0);
+    case_set(handle, "rot1", random.range(1, slots - 1));
+    case_set(handle, mark, entry);
+    case_set(handle, "tag", tag);
+    expect_model_stop(what, handle, slot, constant("ERR_KEYDIR"));
+  endtask
+
+  // DESC for a flag, a geometry byte and the mask field; LEVEL; KEYDIR for every RELIN case
+  task automatic test_mul_errors();
+    job_t job;
+    snk_desc desc;
+    int handle;
+    int unsigned geometry_byte;
+    int unsigned entry;
+    longint unsigned keydir;
+    longint unsigned key;
+    longint unsigned key_bytes;
+    record_t record;
+    job_t jobs[$];
+
+    watchdog.set_budget(4_000_000, "mul_errors");
+    mem.set_latency(random.range(20, 80), random.range(10, 40));
+    ring_setup(16);
+    host.write_reg("IRQ_ENABLE", host.field_value("IRQ.DONE", 1) | host.field_value("IRQ.ERROR", 1));
+    set_enable(1);
+
+    // The command unit refuses the descriptor before anything is read
+    handle = new_case(seed_value * 17 + 1);
+    setup_mul(handle, 12, 3, 2, 2, -1, -1, 0, 1);
+    case_set(handle, "tag", 32'h3c00_0000);
+    if (!load_case(handle, CaseBase, job)) return;
+    desc = new();
+    desc.load(job.desc);
+    desc.set("DESC_FLAGS", desc.get("DESC_FLAGS", 1) | (random.chance(50) ? constant("FLAG_DEPTHWISE") : 8'h08), 1);
+    desc.set("DESC_TAG", 32'h3c00_0001, 4);
+    expect_mul_stop("flag other than IRQ and RESCALE", job, desc, constant("ERR_DESC"));
+    desc.load(job.desc);
+    geometry_byte = random.range(8, 23);
+    desc.bytes[geometry_byte] = byte'(random.range(1, 255));
+    desc.set("DESC_TAG", 32'h3c00_0002, 4);
+    expect_mul_stop($sformatf("geometry byte %0d set to %0d", geometry_byte, desc.bytes[geometry_byte]), job,
+                    desc, constant("ERR_DESC"));
+    desc.load(job.desc);
+    desc.set_address("DESC_MASK", CaseBase + 64 * random.range(1, 1024));
+    desc.set("DESC_TAG", 32'h3c00_0003, 4);
+    expect_mul_stop("mask field nonzero", job, desc, constant("ERR_DESC"));
+    snk_model_free(handle);
+
+    // A RESCALE with no level left, from A and from B
+    handle = new_case(seed_value * 17 + 2);
+    setup_mul(handle, 12, 3, 2, 2, 0, -1, 0, 1);
+    case_set(handle, "tag", 32'h3c00_0004);
+    expect_model_stop("RESCALE at level 0", handle, 1, constant("ERR_LEVEL"));
+    handle = new_case(seed_value * 17 + 3);
+    setup_mul(handle, 12, 3, 2, 2, 3, 0, 0, 1);
+    case_set(handle, "tag", 32'h3c00_0005);
+    expect_model_stop("RESCALE with B at level 0", handle, 2, constant("ERR_LEVEL"));
+
+    // The relinearization key's marks removed from the entry and from the key header
+    handle = new_case(seed_value * 17 + 4);
+    setup_mul(handle, 12, 3, 2, 2, -1, -1, 0, 1);
+    case_set(handle, "mark_entry", 0);
+    case_set(handle, "tag", 32'h3c00_0006);
+    expect_model_stop("MUL entry with RELIN clear", handle, 3, constant("ERR_KEYDIR"));
+    handle = new_case(seed_value * 17 + 5);
+    setup_mul(handle, 12, 3, 2, 2, -1, -1, 1, 0);
+    case_set(handle, "mark_key", 0);
+    case_set(handle, "tag", 32'h3c00_0007);
+    expect_model_stop("MUL key header with RELIN clear", handle, 4, constant("ERR_KEYDIR"));
+    handle = new_case(seed_value * 17 + 6);
+    setup_mul(handle, 12, 3, 2, 2, -1, -1, 0, 0);
+    case_set(handle, "bad_keydir", 0);
+    case_set(handle, "tag", 32'h3c00_0008);
+    expect_model_stop("MUL key header with another Galois element", handle, 5, constant("ERR_KEYDIR"));
+
+    // The entry itself names another element, with RELIN still set
+    handle = new_case(seed_value * 17 + 7);
+    setup_mul(handle, 12, 3, 2, 2, -1, -1, 0, 1);
+    case_set(handle, "tag", 32'h3c00_0009);
+    if (!load_case(handle, CaseBase + 6 * CaseSpacing, job)) return;
+    if (snk_model_expect_keydir(handle, 0) != int'(constant("ERR_KEYDIR")))
+      fail("test_mul_errors", $sformatf("the model expects code %0d for a bad MUL entry, not KEYDIR",
+                                        snk_model_expect_keydir(handle, 0)));
+    keydir = snk_model_addr(handle, "keydir");
+    key = relin_key(job, key_bytes);
+    if (mem_read32(keydir + KeydirGalois / 8) != 1 || (snk_tb_mem_byte(keydir + KeydirFlagRelin / 8) & 1) != 1 ||
+        mem_read32(key + KeyGalois / 8) != 1 || (snk_tb_mem_byte(key + KeyFlagRelin / 8) & 1) != 1)
+      fail("test_mul_errors", "the model's MUL entry or key header lacks g = 1 or the RELIN mark");
+    mem_write32(keydir, 2 * random.range(1, (1 << 12) - 1) + 1);
+    desc = new();
+    desc.load(job.desc);
+    expect_mul_stop($sformatf("MUL entry with g = %0d", mem_read32(keydir)), job, desc, constant("ERR_KEYDIR"));
+    mem_write32(keydir, 1);
+
+    // A rotation sum meets a RELIN mark on its keyed entry and on that entry's key header
+    entry = random.range(0, 1);
+    rotsum_mark($sformatf("ROTSUM entry %0d with RELIN set", entry), "mark_entry", entry, seed_value * 17 + 8,
+                32'h3c00_000a, 7);
+    rotsum_mark("ROTSUM key header of entry 1 with RELIN set", "mark_key", 1, seed_value * 17 + 9, 32'h3c00_000b, 8);
+
+    // The restored MUL then runs bit-exact
+    poison_outputs(job);
+    jobs.push_back(job);
+    post_job(jobs[0]);
+    doorbell();
+    finish_jobs(jobs, 1_500_000);
+    check_decoded(job, "test_mul_errors", MulLooseBound);
+    snk_model_free(job.handle);
+  endtask
+
+  // Placement of a MUL: the model's streamed count, and whether the call took workspace
+  function automatic void expect_placement(input job_t job, input string what, input bit streamed);
+    int calls = snk_model_streamed_calls(job.handle);
+    longint unsigned bytes = workspace_size(job);
+    note("tb", $sformatf("%s: %0d calls streamed, workspace %0d bytes, the model expects status %0d", what,
+                         calls, bytes, snk_model_expect_status(job.handle)));
+    if (streamed && calls < 1)
+      fail("tb", $sformatf("%s: the model does not stream the call, so the case is not reached", what));
+    if (!streamed && (calls != 0 || bytes == 0))
+      fail("tb", $sformatf("%s: the model does not place the call spilled, so the case is not reached", what));
+  endfunction
+
+  // A MUL that fits only spilled and one that runs streamed, each with exactly its workspace and
+  // then one beat less. The full build has room at N = 2^12 for every limb, so it takes both at
+  // N = 2^16, where 32 slots hold few limbs.
+  task automatic test_mul_capacity();
+    job_t jobs[$];
+    job_t job;
+    int handle;
+    bit full = RandomSpadSlots >= 128;
+    int unsigned log_n = full ? 16 : 12;
+    int unsigned tops[2];
+    int unsigned specials[2];
+    int unsigned dnums[2];
+    int workspaces[2] = '{-2, -3};
+    int unsigned codes[2];
+
+    if (full) begin
+      require_log_n(16);
+      tops = '{1, 2};
+      specials = '{1, 3};
+      dnums = '{1, 1};
+    end else begin
+      tops = '{7, 11};
+      specials = '{4, 6};
+      dnums = '{2, 2};
+    end
+    codes[0] = constant("ERR_NONE");
+    codes[1] = constant("ERR_CAPACITY");
+    watchdog.set_budget(full ? 12_000_000 : 20_000_000, "mul_capacity");
+    stream_memory();
+    ring_setup(8);
+    host.write_reg("IRQ_ENABLE", host.field_value("IRQ.DONE", 1) | host.field_value("IRQ.ERROR", 1));
+    set_enable(1);
+    for (int placement = 0; placement < 2; placement++) begin
+      foreach (workspaces[i]) begin
+        string what = $sformatf("%s MUL at N = 2^%0d, L %0d, %0d special, dnum %0d, %s",
+                                placement ? "streamed" : "spilled", log_n, tops[placement],
+                                specials[placement], dnums[placement], workspace_text(workspaces[i]));
+        handle = new_case(seed_value * 19 + 2 * placement + i);
+        setup_mul(handle, log_n, tops[placement], specials[placement], dnums[placement], -1, -1, 0, 1);
+        case_set(handle, "ws_size", workspaces[i]);
+        case_set(handle, "tag", 32'h3d00_0001 + 16 * placement + i);
+        if (!load_case(handle, CaseBase + (2 * placement + i) * CaseSpacing, job)) return;
+        if (i == 0) expect_placement(job, what, placement);
+        if (snk_model_expect_status(handle) != codes[i])
+          fail("tb", $sformatf("%s: the model expects status %0d, not %0d", what,
+                               snk_model_expect_status(handle), codes[i]));
+        jobs.delete();
+        jobs.push_back(job);
+        poison_outputs(job);
+        post_job(job);
+        doorbell();
+        finish_jobs(jobs, full ? 10_000_000 : 18_000_000);
+        if (i == 0 && snk_model_expect_status(handle) == constant("ERR_NONE"))
+          check_decoded(job, "test_mul_capacity", MulLooseBound);
+        snk_model_free(handle);
+      end
+    end
+  endtask
+
+  // 32 limbs at N = 2^12 (k = 12, dnum 3, RESCALE): resident on the full build, streamed on the
+  // reduced one, where the specification's example needs 216 workspace limbs
+  task automatic test_mul_all_limbs();
+    job_t jobs[$];
+    bit decode[$];
+    job_t job;
+    int handle;
+    bit streams = RandomSpadSlots < 128;
+
+    watchdog.set_budget(30_000_000, "mul_all_limbs");
+    if (MAX_LIMBS < 32) begin
+      fail("test_mul_all_limbs", $sformatf("the build stops at %0d limbs", MAX_LIMBS));
+      return;
+    end
+    stream_memory();
+    handle = new_case(seed_value * 23 + 1);
+    setup_mul(handle, 12, 31, 12, 3, -1, -1, 0, 1);
+    case_set(handle, "ws_size", -2);
+    case_set(handle, "tag", 32'h3e00_0001);
+    if (!load_case(handle, CaseBase, job)) return;
+    if (streams) begin
+      expect_placement(job, "MUL on 32 limbs", 1);
+      if (workspace_size(job) != 3_981_312)
+        fail("tb", $sformatf("the model gives %0d bytes of workspace, the worked case 3,981,312",
+                             workspace_size(job)));
+    end
+    jobs.push_back(job);
+    decode.push_back(1);
+    run_mul_jobs("test_mul_all_limbs", jobs, decode, 28_000_000);
+  endtask
+
+  // A layer and then a square of its output in the same ring
+  task automatic test_mul_conv_square();
+    job_t jobs[$];
+    bit decode[$];
+    job_t job;
+    int handle;
+    int layer;
+
+    watchdog.set_budget(6_000_000, "mul_conv_square");
+    stream_memory();
+    layer = new_case(seed_value * 29 + 1);
+    setup_conv(layer, 12, 3, 2, 2, 4, 4, 4, 4, 1, 1, 1, 0);
+    case_set(layer, "tag", 32'h3f00_0001);
+    if (!load_case(layer, CaseBase, job)) return;
+    jobs.push_back(job);
+    decode.push_back(0);
+    handle = new_case(seed_value * 29 + 2);
+    case_set(handle, "op", int'(DescOpMul));
+    case_set(handle, "after", layer);
+    case_set(handle, "square", 1);
+    case_set(handle, "rescale", 1);
+    case_set(handle, "tag", 32'h3f00_0002);
+    if (!load_case(handle, CaseBase + CaseSpacing, job)) return;
+    if (snk_model_addr(handle, "ct_in") != snk_model_addr(layer, "ct_out") ||
+        snk_model_addr(handle, "weight") != snk_model_addr(handle, "ct_in"))
+      fail("test_mul_conv_square", "the square does not read the layer's output as both inputs");
+    jobs.push_back(job);
+    decode.push_back(1);
+    run_mul_jobs("test_mul_conv_square", jobs, decode, 5_000_000);
+  endtask
+
+  // A MUL that runs long enough to meet its stop, then a small one that must run bit-exact after
+  task automatic mul_stop_cases(input int unsigned seed, input int unsigned tag, output job_t jobs[2],
+                                output bit loaded);
+    int handle;
+    loaded = 0;
+    handle = new_case(seed);
+    if (MAX_LOG_N >= 14) setup_mul(handle, 14, 11, 4, 3, -1, -1, 0, 1);
+    else setup_mul(handle, 12, 4, 3, 2, -1, -1, 0, 1);
+    case_set(handle, "tag", tag);
+    if (!load_case(handle, CaseBase, jobs[0])) return;
+    handle = new_case(seed + 1);
+    setup_mul(handle, 12, 3, 2, 2, -1, -1, random.chance(50), 1);
+    case_set(handle, "tag", tag + 1);
+    loaded = load_case(handle, CaseBase + CaseSpacing, jobs[1]);
+  endtask
+
+  // Address and bytes of the relinearization key that a MUL's one directory entry names
+  function automatic longint unsigned relin_key(input job_t job, output longint unsigned bytes);
+    longint unsigned context_addr = job.context_addr;
+    longint unsigned limb = (longint'(1) << snk_tb_mem_byte(context_addr + constant("CTX_LOG_N"))) * 9 / 2;
+    longint unsigned limbs = snk_tb_mem_byte(context_addr + constant("CTX_TOP")) + 1 +
+        snk_tb_mem_byte(context_addr + constant("CTX_SPECIAL"));
+    bytes = 64 + 2 * snk_tb_mem_byte(context_addr + constant("CTX_DNUM")) * limbs * limb;
+    return mem_read64(snk_model_addr(job.handle, "keydir") + constant("KEYDIR_KEY")) & 64'hff_ffff_ffff;
+  endfunction
+
+  // Abort while the relinearization key streams with at least 16 bursts in flight
+  task automatic test_mul_abort();
+    record_t record;
+    job_t jobs[2];
+    job_t rest[$];
+    bit loaded;
+    longint unsigned key;
+    longint unsigned key_bytes;
+    int unsigned key_bursts = 0;
+    int unsigned wanted_bursts = random.range(4, 16);
+
+    watchdog.set_budget(4_000_000, "mul_abort");
+    mem.set_full_bandwidth(200);
+    mul_stop_cases(seed_value * 31 + 1, 32'h3a50_0001, jobs, loaded);
+    if (!loaded) return;
+    key = relin_key(jobs[0], key_bytes);
+    note("test_mul_abort", $sformatf("relinearization key at %h, %0d bytes", key, key_bytes));
+    ring_setup(4);
+    post_job(jobs[0]);
+    host.write_reg("IRQ_ENABLE", host.field_value("IRQ.DONE", 1) | host.field_value("IRQ.ERROR", 1));
+    set_enable(1);
+    doorbell();
+
+    // Into the key stream past its header, then a deep read queue
+    wait_status("STATUS.RUNNING", 1, 2000);
+    for (int waited = 0; key_bursts < wanted_bursts; waited++) begin
+      if (waited == 2_000_000) begin
+        fail("test_mul_abort", "the relinearization key never streamed");
+        diagnose("test_mul_abort");
+        break;
+      end
+      @(posedge clk_free);
+      if (m_axi_arvalid === 1'b1 && m_axi_arready === 1'b1 && m_axi_araddr >= key + 64 &&
+          m_axi_araddr < key + key_bytes)
+        key_bursts++;
+    end
+    for (int waited = 0; mem.reads_outstanding < MaxReadBursts / 2; waited++) begin
+      if (waited == 200_000) begin
+        fail("test_mul_abort", "the read queue never filled halfway");
+        diagnose("test_mul_abort");
+        break;
+      end
+      @(posedge clk_free);
+    end
+    note("test_mul_abort", $sformatf("abort after %0d key bursts, with %0d reads and %0d writes outstanding",
+                                     key_bursts, mem.reads_outstanding, mem.writes_outstanding));
+    host.write_reg("CTRL", constant_field("CTRL.ENABLE") | constant_field("CTRL.ABORT"));
+    expect_record(jobs[0].tag, constant("ERR_ABORT"), 20_000, record);
+    expect_quiet("test_mul_abort");
+    wait_status("STATUS.HALTED", 1, 2000);
+    expect_halted(constant("ERR_ABORT"));
+    service_irq(host.field_value("IRQ.DONE", 1) | host.field_value("IRQ.ERROR", 1));
+    clear_error();
+
+    mem.set_latency(50, 25);
+    poison_outputs(jobs[1]);
+    rest.push_back(jobs[1]);
+    post_job(jobs[1]);
+    doorbell();
+    finish_jobs(rest, 1_000_000);
+    check_decoded(jobs[1], "test_mul_abort", MulLooseBound);
+    foreach (jobs[i]) snk_model_free(jobs[i].handle);
+  endtask
+
+  // A read error on one beat of B's c1, which the job reads after A, then the next job
+  task automatic test_mul_rd_error();
+    record_t record;
+    job_t jobs[2];
+    job_t rest[$];
+    bit loaded;
+    longint unsigned ct_b;
+    longint unsigned limb;
+    longint unsigned bad;
+    bit decode_error = random.chance(50);
+
+    watchdog.set_budget(4_000_000, "mul_rd_error");
+    mem.set_latency(80, 40);
+    mem.set_stalls(10, 10, 10, 10, 10);
+    mul_stop_cases(seed_value * 37 + 1, 32'h3ae0_0001, jobs, loaded);
+    if (!loaded) return;
+    ct_b = snk_model_addr(jobs[0].handle, "weight");
+    limb = (longint'(1) << snk_tb_mem_byte(ct_b + constant("CT_LOG_N"))) * 9 / 2;
+    bad = ct_b + 64 + (snk_tb_mem_byte(ct_b + constant("CT_LEVEL")) + 1) * limb + 64 * random.range(0, limb / 64 - 1);
+    note("test_mul_rd_error", $sformatf("%s on the beat at %h of B's c1 limb 0", decode_error ? "DECERR" : "SLVERR",
+                                        bad));
+    mem.add_error_range(bad, 64, decode_error, 1, 0);
+    ring_setup(4);
+    poison_outputs(jobs[0]);
+    post_job(jobs[0]);
+    host.write_reg("IRQ_ENABLE", host.field_value("IRQ.DONE", 1) | host.field_value("IRQ.ERROR", 1));
+    set_enable(1);
+    doorbell();
+    expect_record(jobs[0].tag, constant("ERR_AXI_RD"), 3_000_000, record);
+    expect_quiet("test_mul_rd_error");
+    wait_status("STATUS.HALTED", 1, 2000);
+    expect_halted(constant("ERR_AXI_RD"));
+    service_irq(host.field_value("IRQ.DONE", 1) | host.field_value("IRQ.ERROR", 1));
+    for (int i = 0; i < 64; i++) begin
+      if (snk_tb_mem_byte(output_addr(jobs[0], 0) + i) != 8'hff) begin
+        fail("test_mul_rd_error", "the failed job wrote its output header");
+        break;
+      end
+    end
+    mem.clear_error_ranges();
+    clear_error();
+
+    poison_outputs(jobs[1]);
+    rest.push_back(jobs[1]);
+    post_job(jobs[1]);
+    doorbell();
+    finish_jobs(rest, 1_000_000);
+    check_decoded(jobs[1], "test_mul_rd_error", MulLooseBound);
+    foreach (jobs[i]) snk_model_free(jobs[i].handle);
+  endtask
+
+  // Engine reset in the middle of a MUL with traffic in flight, then the same MUL again
+  task automatic test_mul_reset();
+    record_t record;
+    job_t job;
+    int handle;
+
+    watchdog.set_budget(3_000_000, "mul_reset");
+    mem.set_latency(150, 80);
+    mem.set_stalls(10, 10, 10, 20, 10);
+    ring_setup(8);
+    handle = new_case(seed_value * 41 + 1);
+    setup_mul(handle, 12, 4, 3, 2, -1, -1, random.chance(50), 1);
+    case_set(handle, "tag", 32'h3ef0_0001);
+    if (!load_case(handle, CaseBase, job)) return;
+    poison_outputs(job);
+    post_job(job);
+    set_enable(1);
+    doorbell();
+    wait_status("STATUS.RUNNING", 1, 5000);
+    cycles(random.range(500, 20_000));
+    for (int waited = 0; mem.reads_outstanding == 0 && mem.writes_outstanding == 0; waited++) begin
+      if (waited == 100_000) begin
+        fail("test_mul_reset", "no memory traffic to reset into");
+        diagnose("test_mul_reset");
+        break;
+      end
+      @(posedge clk_free);
+    end
+    reset_with_access(random.range(8, 63));
+
+    mem.set_latency(60, 30);
+    ring_setup(8);
+    poison_outputs(job);
+    post_job(job);
+    host.write_reg("IRQ_ENABLE", host.field_value("IRQ.DONE", 1));
+    set_enable(1);
+    doorbell();
+    finish_job(job, 1_500_000, record);
+    wait_irq(100);
+    service_irq(host.field_value("IRQ.DONE", 1));
+    if (record.status == constant("ERR_NONE")) check_decoded(job, "test_mul_reset", MulLooseBound);
+    snk_model_free(handle);
+  endtask
+
+  // The MUL aim of the Microarchitecture document: N = 2^14, 12 limbs, 4 special, dnum 3, RESCALE,
+  // at most 500,000 cycles from the doorbell to the record. The clock-enable and bank figures
+  // are reported as the key-streaming run measures them.
+  localparam longint unsigned MulCycleAim = 500_000;
+
+  task automatic test_mul_perf();
+    record_t record;
+    job_t job;
+    int handle;
+    longint unsigned rung;
+    longint unsigned recorded;
+    longint unsigned running;
+    longint unsigned beats;
+    longint unsigned ntt_off;
+    longint unsigned bconv_off;
+    longint unsigned dead_banks;
+    longint unsigned awake_banks;
+    real ntt_percent;
+    real bconv_percent;
+
+    watchdog.set_budget(3_000_000, "mul_perf");
+    require_log_n(14);
+    mem.set_full_bandwidth(200);
+    handle = new_case(seed_value);
+    setup_mul(handle, 14, 11, 4, 3, -1, -1, 0, 1);
+    case_set(handle, "ws_size", -2);
+    if (!load_case(handle, CaseBase, job)) return;
+    if (snk_model_streamed_calls(handle) != 0 || workspace_size(job) != 0)
+      fail("test_mul_perf", "the model does not place the call resident with no workspace, as the Capacity example does");
+    ring_setup(4);
+    poison_outputs(job);
+    post_job(job);
+    host.write_reg("IRQ_ENABLE", host.field_value("IRQ.DONE", 1));
+    host.write_reg("CTRL", constant_field("CTRL.PERF_CLEAR"));
+    set_enable(1);
+
+    // Cycles from the doorbell's register write to the record in memory
+    rung = mem.cycle;
+    doorbell();
+    read_monitor.start();
+    power_monitor.start();
+    finish_job(job, 2_500_000, record);
+    recorded = mem.cycle;
+    read_monitor.stop();
+    power_monitor.stop();
+    wait_irq(200);
+    service_irq(host.field_value("IRQ.DONE", 1));
+    note("test_mul_perf", $sformatf("MUL: %0d cycles from the doorbell to the record, %0d in the record, aim %0d",
+                                    recorded - rung, record.cycles, MulCycleAim));
+    if (recorded - rung > MulCycleAim)
+      fail("test_mul_perf", $sformatf("%0d cycles from the doorbell to the record, aim %0d", recorded - rung,
+                                      MulCycleAim));
+
+    read_perf("PERF_CYCLES", running);
+    read_perf("PERF_RD_BEATS", beats);
+    read_perf("PERF_NTT_OFF", ntt_off);
+    read_perf("PERF_BCONV_OFF", bconv_off);
+    read_perf("PERF_DEAD_BANKS", dead_banks);
+    read_perf("PERF_AWAKE_BANKS", awake_banks);
+    if (running == 0) begin
+      fail("test_mul_perf", "PERF_CYCLES is zero after the run");
+      return;
+    end
+    ntt_percent = 100.0 * real'(ntt_off) / real'(running);
+    bconv_percent = 100.0 * real'(bconv_off) / real'(running);
+    note("test_mul_perf", $sformatf(
+         "counters: %0d cycles, read data %0.1f%%, NTT off %0.1f%%, base converter off %0.1f%%, %0d dead and %0d awake bank-cycles",
+         running, 100.0 * real'(beats) / real'(running), ntt_percent, bconv_percent, dead_banks, awake_banks));
+    note("test_mul_perf", $sformatf(
+         "probes: %0d cycles, read data %0.1f%%, NTT off %0.1f%%, base converter off %0.1f%%, %0d dead bank-cycles, peak %0d live and %0d awake banks",
+         read_monitor.cycles, read_monitor.percent(), power_monitor.off_percent(GATE_NTT),
+         power_monitor.off_percent(GATE_BCONV), power_monitor.dead_bank_cycles, power_monitor.peak_live,
+         power_monitor.peak_awake));
+
+    // The counters and the probes must agree, as in the key-streaming run
+    if (beats > read_monitor.beats + 64 || read_monitor.beats > beats + 64)
+      fail("test_mul_perf", $sformatf("PERF_RD_BEATS %0d, monitor counted %0d", beats, read_monitor.beats));
+    if (ntt_percent > power_monitor.off_percent(GATE_NTT) + 1.0 ||
+        ntt_percent < power_monitor.off_percent(GATE_NTT) - 1.0)
+      fail("test_mul_perf", "PERF_NTT_OFF disagrees with the clock-enable probe");
+    if (bconv_percent > power_monitor.off_percent(GATE_BCONV) + 1.0 ||
+        bconv_percent < power_monitor.off_percent(GATE_BCONV) - 1.0)
+      fail("test_mul_perf", "PERF_BCONV_OFF disagrees with the clock-enable probe");
+    if (dead_banks < power_monitor.dead_bank_cycles)
+      fail("test_mul_perf", $sformatf("PERF_DEAD_BANKS %0d below the probe's %0d", dead_banks,
+                                      power_monitor.dead_bank_cycles));
+    snk_model_free(handle);
+  endtask
+
+  // Accuracy of one MUL with RESCALE at N = 2^14, scale 2^36, dnum 4 and 4 special limbs, inputs
+  // in [-1, 1]: at most 2^-20 mean and 2^-16 maximum against float64. +DUMP writes the case for
+  // the NumPy check.
+  task automatic test_mul_accuracy();
+    record_t record;
+    job_t job;
+    int handle;
+    real mean_error;
+    real max_error;
+    string dump_path;
+
+    watchdog.set_budget(3_000_000, "mul_accuracy");
+    require_log_n(14);
+    mem.set_full_bandwidth(100);
+    handle = new_case(seed_value * 43 + 1);
+    setup_mul(handle, 14, 11, 4, 4, -1, -1, 0, 1);
+    if (!load_case(handle, CaseBase, job)) return;
+    ring_setup(4);
+    post_job(job);
+    host.write_reg("IRQ_ENABLE", host.field_value("IRQ.DONE", 1));
+    set_enable(1);
+    doorbell();
+    finish_job(job, 2_500_000, record);
+    wait_irq(200);
+    service_irq(host.field_value("IRQ.DONE", 1));
+    if (record.status != constant("ERR_NONE")) return;
+    void'(snk_tb_model_collect(job.handle, 0, output_addr(job, 0)));
+    mean_error = snk_model_decode_error(job.handle, 0, 0);
+    max_error = snk_model_decode_error(job.handle, 0, 1);
+    note("test_mul_accuracy", $sformatf("mean absolute error 2^%0.2f, maximum 2^%0.2f",
+                                        $ln(mean_error) / $ln(2.0), $ln(max_error) / $ln(2.0)));
+    if (!(mean_error <= 2.0 ** -20)) fail("test_mul_accuracy", $sformatf("mean error %g above 2^-20", mean_error));
+    if (!(max_error <= 2.0 ** -16)) fail("test_mul_accuracy", $sformatf("maximum error %g above 2^-16", max_error));
+    if ($value$plusargs("DUMP=%s", dump_path))
+      if (snk_model_dump(job.handle, 0, dump_path) != 0) fail("test_mul_accuracy", "dump failed");
+    snk_model_free(handle);
+  endtask
+
+  // MUL at N = 2^16 on 32 limbs (k = 12, dnum 3, RESCALE) with exactly its workspace, measured
+  // as the other long streamed runs
+  task automatic test_stream_mul_2p16();
+    job_t job;
+    int handle;
+    real read_percent;
+
+    require_log_n(16);
+    watchdog.set_budget(60_000_000, "stream_mul_2p16");
+    lean_cases = 1;
+    mem.set_full_bandwidth(200);
+    handle = new_case(seed_value * 71 + 1);
+    setup_mul(handle, 16, 31, 12, 3, -1, -1, 0, 1);
+    case_set(handle, "ws_size", -2);
+    case_set(handle, "tag", 32'h5216_3a01);
+    if (!load_case(handle, CaseBase, job)) return;
+    expect_streamed(handle, "MUL on 32 limbs at 2^16");
+    run_stream_measured("test_stream_mul_2p16", job, 58_000_000, read_percent);
+    snk_model_free(handle);
+  endtask
