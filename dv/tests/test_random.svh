@@ -1,4 +1,5 @@
-// Constrained-random layers: two or three jobs in one ring, most reading the one before
+// Constrained-random layers: two or three jobs in one ring, most reading the one before, and
+// MUL jobs behind them
 
   // One drawn job
   typedef struct {
@@ -20,6 +21,8 @@
     int          level;
     int unsigned special;
     int unsigned dnum;
+    bit          square;
+    int          level_b;
     int          after;
     bit          spoiled;
     int          workspace;
@@ -283,6 +286,53 @@
           break;
       end
     end
+    if (!$test$plusargs("FAULTS")) draw_mul_jobs(draws);
+  endfunction
+
+  // MUL jobs behind the others: most multiply the last job's output by a fresh B or square it,
+  // and a second one takes the first one's product. They draw from a stream of their own, so
+  // every seed keeps the draws of its earlier jobs and its memory. The fault seeds draw none.
+  function automatic void draw_mul_jobs(inout draw_t draws[$]);
+    snk_rand main_stream = random;
+    draw_t none;
+    int unsigned spent = 0;
+    int unsigned count;
+    random = new(seed_value * 97 + 13);
+    count = random.chance(35) ? 0 : (random.chance(40) ? 2 : 1);
+    foreach (draws[i]) spent += job_cost(draws[i]);
+    for (int m = 0; m < int'(count); m++) begin
+      draw_t draw = none;
+      int last = draws.size() - 1;
+      draw.op = DescOpMul;
+      draw.rotations = 2;
+      draw.rescale = random.chance(50);
+      draw.after = (m > 0 || random.chance(70)) ? last : -1;
+      draw.square = random.chance((m > 0) ? 50 : 30);
+      draw.level_b = -1;
+      case (random.range(0, 19))
+        0, 1: draw.workspace = -2;
+        2: draw.workspace = -3;
+        3: draw.workspace = 0;
+        default: draw.workspace = -1;
+      endcase
+      if (draw.after >= 0) begin
+        draw.top = draws[last].top;
+        draw.special = draws[last].special;
+        draw.dnum = draws[last].dnum;
+        draw.level = draws[last].level - int'(levels_used(draws[last]));
+        if (draw.level < 0) draw.level = 0;
+
+        // A chain often reaches level 0, where most of its MULs are kept from the LEVEL stop
+        if (draw.level == 0 && draw.rescale && random.chance(85)) draw.rescale = 0;
+      end else begin
+        draw_ring(draw, levels_used(draw) + ((count > 1) ? 1 : 0), level_cap());
+      end
+      if (!draw.square && random.chance(30)) draw.level_b = random.range(0, draw.top);
+      if (spent + job_cost(draw) > rotation_limb_budget + 40) break;
+      spent += job_cost(draw);
+      draws.push_back(draw);
+    end
+    random = main_stream;
   endfunction
 
   function automatic string workspace_text(input int workspace);
@@ -314,6 +364,9 @@
                        draw.depthwise ? "DEPTHWISE" : "CONV", draw.height, draw.width,
                        draw.channels_in, draw.height / draw.stride, draw.width / draw.stride,
                        draw.channels_out, draw.gap, draw.kernel, draw.stride);
+    end else if (draw.op == DescOpMul) begin
+      work = $sformatf("%s %s", draw.square ? "square" : "MUL", draw.rescale ? "with rescale" : "without rescale");
+      if (draw.level_b >= 0) work = {work, $sformatf(", B at level %0d", draw.level_b)};
     end else begin
       work = $sformatf("ROTSUM R %0d O %0d %s, rotations", draw.rotations, draw.outputs,
                        draw.rescale ? "with rescale" : "without rescale");
@@ -344,6 +397,10 @@
       case_set(handle, "kernel", draw.kernel);
       case_set(handle, "stride", draw.stride);
       case_set(handle, "depthwise", draw.depthwise);
+    end else if (draw.op == DescOpMul) begin
+      case_set(handle, "rescale", draw.rescale);
+      case_set(handle, "square", draw.square);
+      if (draw.level_b >= 0) case_set(handle, "level_b", draw.level_b);
     end else begin
       case_set(handle, "rotations", draw.rotations);
       case_set(handle, "outputs", draw.outputs);
