@@ -38,7 +38,7 @@ test-rows:
 	  --simulators "$(TEST_SIMULATORS)"
 
 test-mul-accuracy: test-rows
-	$(PYTHON) dv/model/mul_accuracy.py $(MUL_DUMP)
+	$(PYTHON) dv/model/mul_accuracy.py --check $(MUL_DUMP)
 
 # More random seeds, a strict-read row and Verilator runs of tests that CI runs in the
 # simulator, outside CI for their time

@@ -412,6 +412,12 @@
   function automatic void check_decoded(input job_t job, input string where, input real bound);
     real mean_error;
     real max_error;
+
+    // A job that wrote no output has already failed on its record
+    if (snk_tb_mem_byte(output_addr(job, 0)) == 8'hff) begin
+      note(where, "no output header to decode");
+      return;
+    end
     void'(snk_tb_model_collect(job.handle, 0, output_addr(job, 0)));
     mean_error = snk_model_decode_error(job.handle, 0, 0);
     max_error = snk_model_decode_error(job.handle, 0, 1);

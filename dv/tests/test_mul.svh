@@ -22,10 +22,13 @@
   function automatic string mul_text(input int unsigned top, input int unsigned special,
                                      input int unsigned dnum, input int level, input int level_b,
                                      input bit square, input bit rescale);
-    return $sformatf("%s L %0d, level %0d%s, %0d special, dnum %0d, %s", square ? "square" : "MUL",
-                     top, level < 0 ? top : level,
-                     (square || level_b < 0) ? "" : $sformatf(" and %0d", level_b), special, dnum,
-                     rescale ? "with RESCALE" : "without RESCALE");
+    string kind = "MUL";
+    string levels = $sformatf("level %0d", level < 0 ? top : level);
+    string flag = "without RESCALE";
+    if (square) kind = "square";
+    if (!square && level_b >= 0) levels = {levels, $sformatf(" and %0d", level_b)};
+    if (rescale) flag = "with RESCALE";
+    return $sformatf("%s L %0d, %s, %0d special, dnum %0d, %s", kind, top, levels, special, dnum, flag);
   endfunction
 
   // The decoded product means something only while the output's modulus holds its scale
@@ -283,7 +286,12 @@
                 32'h3c00_000a, 7);
     rotsum_mark("ROTSUM key header of entry 1 with RELIN set", "mark_key", 1, seed_value * 17 + 9, 32'h3c00_000b, 8);
 
-    // The restored MUL then runs bit-exact
+    // The restored MUL then runs bit-exact, with the flag bits that have no meaning set in its
+    // entry and its key header
+    mem_write32(keydir + KeydirFlags / 8, mem_read32(keydir + KeydirFlags / 8) | (random.range(1, 32'h7fff_ffff) << 1));
+    snk_tb_mem_put_byte(key + KeyFlags / 8, snk_tb_mem_byte(key + KeyFlags / 8) | (random.range(1, 127) << 1));
+    note("test_mul_errors", $sformatf("entry flags %h, key header flags %h", mem_read32(keydir + KeydirFlags / 8),
+                                      snk_tb_mem_byte(key + KeyFlags / 8)));
     poison_outputs(job);
     jobs.push_back(job);
     post_job(jobs[0]);
@@ -516,47 +524,62 @@
     foreach (jobs[i]) snk_model_free(jobs[i].handle);
   endtask
 
-  // A read error on one beat of B's c1, which the job reads after A, then the next job
-  task automatic test_mul_rd_error();
+  // Runs a job with one failing read beat and expects AXI_RD with nothing in flight and no header
+  task automatic expect_read_stop(input string what, input job_t job, input longint unsigned bad);
     record_t record;
-    job_t jobs[2];
-    job_t rest[$];
-    bit loaded;
-    longint unsigned ct_b;
-    longint unsigned limb;
-    longint unsigned bad;
     bit decode_error = random.chance(50);
-
-    watchdog.set_budget(4_000_000, "mul_rd_error");
-    mem.set_latency(80, 40);
-    mem.set_stalls(10, 10, 10, 10, 10);
-    mul_stop_cases(seed_value * 37 + 1, 32'h3ae0_0001, jobs, loaded);
-    if (!loaded) return;
-    ct_b = snk_model_addr(jobs[0].handle, "weight");
-    limb = (longint'(1) << snk_tb_mem_byte(ct_b + constant("CT_LOG_N"))) * 9 / 2;
-    bad = ct_b + 64 + (snk_tb_mem_byte(ct_b + constant("CT_LEVEL")) + 1) * limb + 64 * random.range(0, limb / 64 - 1);
-    note("test_mul_rd_error", $sformatf("%s on the beat at %h of B's c1 limb 0", decode_error ? "DECERR" : "SLVERR",
-                                        bad));
+    note("test_mul_rd_error", $sformatf("%s: %s on the beat at %h", what, decode_error ? "DECERR" : "SLVERR", bad));
     mem.add_error_range(bad, 64, decode_error, 1, 0);
-    ring_setup(4);
-    poison_outputs(jobs[0]);
-    post_job(jobs[0]);
-    host.write_reg("IRQ_ENABLE", host.field_value("IRQ.DONE", 1) | host.field_value("IRQ.ERROR", 1));
-    set_enable(1);
+    poison_outputs(job);
+    post_job(job);
     doorbell();
-    expect_record(jobs[0].tag, constant("ERR_AXI_RD"), 3_000_000, record);
+    expect_record(job.tag, constant("ERR_AXI_RD"), 3_000_000, record);
     expect_quiet("test_mul_rd_error");
     wait_status("STATUS.HALTED", 1, 2000);
     expect_halted(constant("ERR_AXI_RD"));
     service_irq(host.field_value("IRQ.DONE", 1) | host.field_value("IRQ.ERROR", 1));
     for (int i = 0; i < 64; i++) begin
-      if (snk_tb_mem_byte(output_addr(jobs[0], 0) + i) != 8'hff) begin
-        fail("test_mul_rd_error", "the failed job wrote its output header");
+      if (snk_tb_mem_byte(output_addr(job, 0) + i) != 8'hff) begin
+        fail("test_mul_rd_error", $sformatf("%s: the failed job wrote its output header", what));
         break;
       end
     end
     mem.clear_error_ranges();
     clear_error();
+  endtask
+
+  // A read error on a beat of B's c1, which the job reads after A, and one on B's header while A
+  // is at level 0 with RESCALE, which must end with AXI_RD and not LEVEL. Then the next job.
+  task automatic test_mul_rd_error();
+    job_t jobs[2];
+    job_t level_job;
+    job_t rest[$];
+    bit loaded;
+    int handle;
+    longint unsigned ct_b;
+    longint unsigned limb;
+
+    watchdog.set_budget(5_000_000, "mul_rd_error");
+    mem.set_latency(80, 40);
+    mem.set_stalls(10, 10, 10, 10, 10);
+    mul_stop_cases(seed_value * 37 + 1, 32'h3ae0_0001, jobs, loaded);
+    if (!loaded) return;
+    handle = new_case(seed_value * 37 + 3);
+    setup_mul(handle, 12, 3, 2, 2, 0, 2, 0, 1);
+    case_set(handle, "tag", 32'h3ae0_0003);
+    if (!load_case(handle, CaseBase + 2 * CaseSpacing, level_job)) return;
+    if (snk_model_expect_status(handle) != constant("ERR_LEVEL"))
+      fail("test_mul_rd_error", $sformatf("the model expects status %0d for RESCALE with A at level 0, not LEVEL",
+                                          snk_model_expect_status(handle)));
+    ring_setup(4);
+    host.write_reg("IRQ_ENABLE", host.field_value("IRQ.DONE", 1) | host.field_value("IRQ.ERROR", 1));
+    set_enable(1);
+
+    ct_b = snk_model_addr(jobs[0].handle, "ct_b");
+    limb = (longint'(1) << snk_tb_mem_byte(ct_b + constant("CT_LOG_N"))) * 9 / 2;
+    expect_read_stop("B's c1 limb 0", jobs[0], ct_b + 64 + (snk_tb_mem_byte(ct_b + constant("CT_LEVEL")) + 1) * limb +
+                     64 * random.range(0, limb / 64 - 1));
+    expect_read_stop("B's header with A at level 0 and RESCALE", level_job, snk_model_addr(handle, "ct_b"));
 
     poison_outputs(jobs[1]);
     rest.push_back(jobs[1]);
@@ -565,6 +588,7 @@
     finish_jobs(rest, 1_000_000);
     check_decoded(jobs[1], "test_mul_rd_error", MulLooseBound);
     foreach (jobs[i]) snk_model_free(jobs[i].handle);
+    snk_model_free(handle);
   endtask
 
   // Engine reset in the middle of a MUL with traffic in flight, then the same MUL again
