@@ -110,10 +110,10 @@
     if (!add_mul("test_mul_levels", seed_value * 11 + 2, 32'h3b00_0002, 5, 2, 2, 5, 1, 0, 0, 1, jobs, decode))
       return;
 
-    // 7 limbs in digits of 3, 3 and 1, and 6 limbs in four digits of 2, 2, 1 and 1 at level 5
+    // 7 limbs in digits of 3, 3 and 1, and a square on 7 of 8 limbs in four digits of 2, 2, 2 and 1
     if (!add_mul("test_mul_levels", seed_value * 11 + 3, 32'h3b00_0003, 6, 3, 3, -1, -1, 0, 1, 2, jobs, decode))
       return;
-    if (!add_mul("test_mul_levels", seed_value * 11 + 4, 32'h3b00_0004, 7, 4, 4, 5, -1, 1, 1, 3, jobs, decode))
+    if (!add_mul("test_mul_levels", seed_value * 11 + 4, 32'h3b00_0004, 7, 4, 4, 6, -1, 1, 1, 3, jobs, decode))
       return;
 
     // Level 0 runs without RESCALE; its product at twice the scale does not decode on one limb
