@@ -286,13 +286,14 @@
           break;
       end
     end
-    if (!$test$plusargs("FAULTS")) draw_mul_jobs(draws);
   endfunction
 
   // MUL jobs behind the others: most multiply the last job's output by a fresh B or square it,
   // and a second one takes the first one's product. They draw from a stream of their own, so
-  // every seed keeps the draws of its earlier jobs and its memory. The fault seeds draw none.
-  function automatic void draw_mul_jobs(inout draw_t draws[$]);
+  // every seed keeps the draws of its earlier jobs and its memory. When an earlier job will not
+  // complete, the ring stops there, so the MUL jobs then take their own input and run as a
+  // second batch. The fault seeds draw none.
+  function automatic void draw_mul_jobs(inout draw_t draws[$], input bit ring_completes);
     snk_rand main_stream = random;
     draw_t none;
     int unsigned spent = 0;
@@ -306,7 +307,8 @@
       draw.op = DescOpMul;
       draw.rotations = 2;
       draw.rescale = random.chance(50);
-      draw.after = (m > 0 || random.chance(70)) ? last : -1;
+      bit chain = random.chance(70);
+      draw.after = (m > 0 || (chain && ring_completes)) ? last : -1;
       draw.square = random.chance((m > 0) ? 50 : 30);
       draw.level_b = -1;
       case (random.range(0, 19))
@@ -449,6 +451,7 @@
   task automatic test_random();
     draw_t draws[$];
     job_t jobs[$];
+    job_t mul_jobs[$];
     job_t job;
     int handle;
     int unsigned streamed_jobs = 0;
@@ -473,6 +476,30 @@
       streamed_jobs += snk_model_streamed_calls(handle) > 0;
     end
 
+    // MUL jobs, queued behind the others when all of those complete, otherwise in a batch of
+    // their own after the stop
+    if (!$test$plusargs("FAULTS")) begin
+      bit ring_completes = 1;
+      int first_mul = draws.size();
+      foreach (jobs[i]) ring_completes &= snk_model_expect_status(jobs[i].handle) == constant("ERR_NONE");
+      draw_mul_jobs(draws, ring_completes);
+      for (int i = first_mul; i < draws.size(); i++) begin
+        note("test_random", {draw_text(i, draws[i]), ring_completes ? "" : " | second batch"});
+        handle = new_case(seed_value * 31 + i);
+        setup_draw(handle, draws[i]);
+        if (draws[i].after >= 0)
+          case_set(handle, "after", (draws[i].after < first_mul || ring_completes) ? jobs[draws[i].after].handle :
+                                    mul_jobs[draws[i].after - first_mul].handle);
+        case_set(handle, "tag", 32'h7a4d_0000 + i);
+        if (!load_case(handle, CaseBase + i * CaseSpacing, job)) return;
+        if (ring_completes) jobs.push_back(job);
+        else mul_jobs.push_back(job);
+        note("test_random", $sformatf("job %0d: the model expects %s", i,
+                                      code_name(snk_model_expect_status(handle))));
+        streamed_jobs += snk_model_streamed_calls(handle) > 0;
+      end
+    end
+
     // A row aimed at the streamed placement fails when its seed draws no streamed call
     note("test_random", $sformatf("%0d jobs with a streamed call", streamed_jobs));
     if ($test$plusargs("EXPECT_STREAMED") && streamed_jobs == 0)
@@ -491,5 +518,12 @@
     set_enable(1);
     doorbell();
     finish_jobs(jobs, streamed_draws() ? 30_000_000 : 5_000_000);
+    if (mul_jobs.size() > 0) begin
+      foreach (mul_jobs[i]) poison_outputs(mul_jobs[i]);
+      foreach (mul_jobs[i]) post_job(mul_jobs[i]);
+      doorbell();
+      finish_jobs(mul_jobs, streamed_draws() ? 30_000_000 : 5_000_000);
+    end
     foreach (jobs[i]) snk_model_free(jobs[i].handle);
+    foreach (mul_jobs[i]) snk_model_free(mul_jobs[i].handle);
   endtask
