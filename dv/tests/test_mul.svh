@@ -1,8 +1,7 @@
 // Ciphertext multiplication: products, squares, levels, errors, placements, stops and targets
 
-  // The product of two fresh inputs in [-1, 1] is small, so this only catches a wrong key or a
-  // limb mixed up that still passes the compare, such as the model and the engine agreeing on
-  // a wrong key switch
+  // Loose on purpose: the limbs already match the model, so the decode only has to catch the
+  // two agreeing on a wrong product
   localparam real MulLooseBound = 2.0 ** -10;
 
   function automatic void setup_mul(input int handle, input int unsigned log_n, input int unsigned top,
