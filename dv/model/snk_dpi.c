@@ -994,6 +994,10 @@ int snk_model_build(int h) {
     fprintf(stderr, "snk_model: mark_key must name a keyed entry\n");
     return -1;
   }
+  if (c->mark_entry >= c->ndir) {
+    fprintf(stderr, "snk_model: mark_entry must name an entry of the directory\n");
+    return -1;
+  }
   input_placeholder(c);
   make_keys(c);
 

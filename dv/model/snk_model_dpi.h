@@ -105,8 +105,9 @@ void snk_model_drop_image(int h);
  *   max_log_n max_limbs (defaults 64 64 512 16 32, the full build)
  *   show_plan     1 prints the placement, groups and workspace of every call when the case
  *                 is built or predicted
- *   out_shift     ROTSUM: bytes from ct_in to ct_out, a multiple of 64, so the outputs meet
- *                 the input; -1 (default) places them apart
+ *   out_shift     ROTSUM or MUL: bytes from ct_in to ct_out, a multiple of 64, so the
+ *                 outputs meet the input (and B of a MUL, which lies after A); -1 (default)
+ *                 places them apart
  *   out_stride    ROTSUM: bytes between outputs, a multiple of 64 (0, default: an output's size)
  */
 int snk_model_set(int h, const char *name, long long value);

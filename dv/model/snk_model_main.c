@@ -954,13 +954,13 @@ static long long centred(uint64_t x, uint64_t q) {
  * b_d + a_d*s - P*G_d*s^2 of the relinearization key is one small error polynomial on every
  * prime, with s^2 the limb-by-limb square of the secret in evaluation form
  */
-static void check_relin_key(void) {
+static int relin_key_ok(int log_n, int top, int special, int dnum, int seed, long long *error) {
   snk_ctx_t ctx;
   snk_rng_t rng;
   snk_secret_t sk;
   snk_key_t key;
-  snk_rng_seed(&rng, 70);
-  snk_ctx_init(&ctx, 12, 6, 3, 3);
+  snk_rng_seed(&rng, (uint64_t)seed);
+  if (snk_ctx_init(&ctx, log_n, top, special, dnum)) return 0;
   snk_secret_gen(&ctx, &rng, &sk);
   memset(&key, 0, sizeof(key));
   snk_keygen_relin(&ctx, &rng, &sk, &key);
@@ -1012,14 +1012,31 @@ static void check_relin_key(void) {
   for (int k = 0; k < n; k++) v[k] = snk_mulmod(sv[k], sv[k], p);
   snk_ntt_inv(&ctx, 1, v);
   for (int k = 0; k < n; k++) ok &= centred(v[k], p->q) == square[k];
-  ok &= largest <= 21;
-  check(ok, "relinearization key: b_d + a_d*s - P*G_d*s^2 is one error within 21 on every prime");
+  *error = largest;
   free(square);
   free(first);
   free(v);
   snk_key_free(&ctx, &key);
   snk_secret_free(&sk);
   snk_ctx_free(&ctx);
+  return ok;
+}
+
+static void check_relin_key(void) {
+  long long error;
+  int ok = relin_key_ok(12, 6, 3, 3, 70, &error) && error <= 21;
+  check(ok, "relinearization key: b_d + a_d*s - P*G_d*s^2 is one error within 21 on every prime");
+}
+
+/* The relinearization key of a context given as LOG_N TOP SPECIAL DNUM SEED */
+static int relin_tool(int argc, char **argv) {
+  if (argc != 5) return 2;
+  long long error;
+  int ok = relin_key_ok(atoi(argv[0]), atoi(argv[1]), atoi(argv[2]), atoi(argv[3]), atoi(argv[4]),
+                        &error);
+  printf("relinearization key: one error polynomial on every prime %s, largest |e| %lld\n",
+         ok ? "yes" : "no", error);
+  return ok ? 0 : 1;
 }
 
 /*
@@ -1321,6 +1338,21 @@ static void check_muls(void) {
           "CONV: an entry with RELIN is KEYDIR");
   }
 
+  /* Output over A and into B */
+  {
+    int h = snk_model_new(97);
+    const char *names[] = {"op", "top", "special", "dnum", "rescale", "out_shift"};
+    long long values[] = {3, 4, 3, 2, 1, 64 * 1024};
+    for (int i = 0; i < 6; i++) snk_model_set(h, names[i], values[i]);
+    int ok = snk_model_build(h) == 0 && snk_model_expect_status(h) == SNK_OK &&
+             snk_model_addr(h, "ct_out") == snk_model_addr(h, "ct_in") + 64 * 1024 &&
+             snk_model_addr(h, "ct_out") + snk_model_output_size(h) > snk_model_addr(h, "ct_b") &&
+             snk_model_addr(h, "ct_out") + snk_model_output_size(h) <= snk_model_addr(h, "end") &&
+             snk_model_streamed_calls(h) == 0;
+    check(ok, "MUL: an output placed over A and B");
+    snk_model_free(h);
+  }
+
   /* Chained: a layer, then the square of its output in the same ring */
   {
     int first = snk_model_new(93);
@@ -1584,7 +1616,8 @@ typedef struct {
 
 /* The largest ws_size that the descriptor field holds */
 #define LIMIT_WORKSPACE 0xFFFFFFC0ll
-#define LIMIT_SHAPES 9
+#define LIMIT_SHAPES 11
+#define LIMIT_CONV_END 9
 
 /* A CONV shape of height 0 is 32 x 32 with N/2048 channels in and out, so it fills the slots */
 static const limit_shape_t limit_shapes[LIMIT_SHAPES] = {
@@ -1597,6 +1630,8 @@ static const limit_shape_t limit_shapes[LIMIT_SHAPES] = {
     {"CONV 3x3/1 8x8x4", 1, 0, 0, 0, 8, 4, 4, 1},
     {"CONV 3x3/1 32x32xN/2048", 1, 0, 0, 0, 0, 0, 0, 1},
     {"CONV 3x3/2 16x16x16 to 8x8x32", 1, 0, 0, 0, 16, 16, 32, 2},
+    {"MUL", 3, 1, 1, 0, 0, 0, 0, 0},
+    {"MUL RESCALE", 3, 1, 1, 1, 0, 0, 0, 0},
 };
 
 static const limit_build_t limit_builds[2] = {
@@ -1649,9 +1684,10 @@ static int limit_job(const limit_build_t *target, snk_ctx_t *ctx, const limit_sh
   int l = ctx->top;
 
   if (ctx->log_n > target->max_log_n) return SNK_ERR_DESC;
-  if (shape->op == 2) {
+  if (shape->op != 1) {
     if (shape->rescale && l == 0) return SNK_ERR_LEVEL;
-    snk_call_t call = {l, shape->rotations, shape->outputs, 0, shape->rescale, 1, 0, 0, 0};
+    int mul = shape->op == 3;
+    snk_call_t call = {l, shape->rotations, shape->outputs, mul, shape->rescale, 1, 0, 0, mul};
     return snk_capacity_call(&build, ctx, &call, LIMIT_WORKSPACE, &plan);
   }
 
@@ -1714,7 +1750,9 @@ static int limit_predict(const limit_build_t *target, int log_n, const limit_sha
                         dnum,           LIMIT_WORKSPACE, target->lanes,   target->banks,
                         target->bank_rows, target->max_log_n, 32};
   for (int i = 0; i < 11; i++) snk_model_set(h, names[i], values[i]);
-  if (shape->op == 2) {
+  if (shape->op == 3) {
+    snk_model_set(h, "rescale", shape->rescale);
+  } else if (shape->op == 2) {
     snk_model_set(h, "rotations", shape->rotations);
     snk_model_set(h, "outputs", shape->outputs);
     snk_model_set(h, "rescale", shape->rescale);
@@ -1808,12 +1846,26 @@ static void limit_table(void) {
       limit_entry(row, b, log_n, 0, 1);
       limit_entry(row, b, log_n, 2, 1);
       limit_entry(row, b, log_n, 4, 1);
-      for (int s = 6; s < LIMIT_SHAPES; s++) limit_entry(row, b, log_n, s, 0);
+      for (int s = 6; s < LIMIT_CONV_END; s++) limit_entry(row, b, log_n, s, 0);
       for (size_t end = strlen(row); end > 0 && row[end - 1] == ' '; end--) row[end - 1] = '\0';
       printf("%s\n", row);
     }
   }
   printf("%s\n", rule);
+
+  /* MUL, with the RESCALE limit in parentheses where it differs */
+  const char *mul_rule = "======= ===== =========";
+  printf("\n%s\nBuild   N     MUL\n%s\n", mul_rule, mul_rule);
+  for (int b = 0; b < 2; b++) {
+    for (int log_n = 12; log_n <= limit_builds[b].max_log_n; log_n++) {
+      char row[64];
+      snprintf(row, sizeof(row), "%-7s 2^%-3d", limit_builds[b].name, log_n);
+      limit_entry(row, b, log_n, LIMIT_CONV_END, 1);
+      for (size_t end = strlen(row); end > 0 && row[end - 1] == ' '; end--) row[end - 1] = '\0';
+      printf("%s\n", row);
+    }
+  }
+  printf("%s\n", mul_rule);
 }
 
 /*
@@ -1881,7 +1933,11 @@ static int plan_tool(int argc, char **argv) {
  * level, scale and decryption error, and the dump for mul_accuracy.py when a path is given
  */
 static int case_tool(const char *path, int argc, char **argv) {
-  int h = snk_model_new(1);
+  int seed = 1;
+  for (int i = 0; i < argc; i++) {
+    if (!strncmp(argv[i], "seed=", 5)) seed = atoi(argv[i] + 5);
+  }
+  int h = snk_model_new(seed);
   for (int i = 0; i < argc; i++) {
     char name[64];
     long long value;
@@ -1890,11 +1946,7 @@ static int case_tool(const char *path, int argc, char **argv) {
       snk_model_free(h);
       return 2;
     }
-    if (!strcmp(name, "seed")) {
-      snk_model_free(h);
-      h = snk_model_new((int)value);
-      continue;
-    }
+    if (!strcmp(name, "seed")) continue;
     if (snk_model_set(h, name, value)) {
       snk_model_free(h);
       return 2;
@@ -1946,10 +1998,12 @@ int main(int argc, char **argv) {
   if (argc >= 2 && !strcmp(argv[1], "plan")) return plan_tool(argc - 2, argv + 2);
   if (argc >= 2 && !strcmp(argv[1], "limits")) return limits();
   if (argc >= 3 && !strcmp(argv[1], "case")) return case_tool(argv[2], argc - 3, argv + 3);
+  if (argc >= 2 && !strcmp(argv[1], "relin")) return relin_tool(argc - 2, argv + 2);
   if (argc >= 2 && strcmp(argv[1], "check")) {
     fprintf(stderr,
             "usage: %s [check | accuracy FILE | primes [COUNT] | ntt | intt | bconv | limits | "
-            "plan NAME=VALUE... | case FILE|- NAME=VALUE...]\n",
+            "plan NAME=VALUE... | case FILE|- NAME=VALUE... | relin LOG_N TOP SPECIAL DNUM "
+            "SEED]\n",
             argv[0]);
     return 2;
   }

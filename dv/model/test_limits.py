@@ -16,6 +16,19 @@ reduced 2^12  32        32        32        32        32        DESC
 ======= ===== ========= ========= ========= ========= ========= ========
 """
 
+MUL_TABLE = """\
+======= ===== =========
+Build   N     MUL
+======= ===== =========
+full    2^12  32
+full    2^13  32
+full    2^14  32
+full    2^15  32
+full    2^16  32
+reduced 2^12  32
+======= ===== =========
+"""
+
 
 def test_limits_table(model_bin):
     run = subprocess.run([str(model_bin), "limits"], capture_output=True, text=True)
@@ -34,3 +47,11 @@ def test_plan_tool(model_bin):
     assert "streamed 23 (J=1 18, base 18) J_max 1 H 1 J 1 T_d 3" in run.stdout
     assert "streamed, 9 limbs, 2654208 bytes, code 0" in run.stdout
     assert run.stdout.rstrip().endswith("code 0")
+
+
+def test_limits_table_mul(model_bin):
+    run = subprocess.run([str(model_bin), "limits"], capture_output=True, text=True)
+    print(run.stdout)
+    assert run.returncode == 0, run.stdout + run.stderr
+    assert "sweep agrees with the model's prediction" in run.stdout
+    assert MUL_TABLE in run.stdout
