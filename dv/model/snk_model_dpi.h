@@ -81,7 +81,8 @@ void snk_model_drop_image(int h);
  *           imaginary parts in [-1, 1] at scale 2^36.
  *           header_scale_a, header_scale_b  when >= 0, the raw Q16.32 scale written into the
  *                         header of A or B (bits [47:0]); the data stays at 2^36 and the
- *                         expected output scale follows the headers (-1)
+ *                         expected output scale follows the headers (-1); a square has
+ *                         only A's
  *   Faults: bad_keydir    entry index whose Galois element is corrupted (-1); for MUL entry 0
  *                         gets an element other than 1
  *           mark_entry    entry index whose RELIN flag is flipped (-1): a MUL entry 0 loses
