@@ -81,7 +81,8 @@ void snk_model_drop_image(int h);
  *           imaginary parts in [-1, 1] at scale 2^36.
  *           header_scale_a, header_scale_b  when >= 0, the raw Q16.32 scale written into the
  *                         header of A or B (bits [47:0]); the data stays at 2^36 and the
- *                         expected output scale follows the headers (-1)
+ *                         expected output scale follows the headers (-1); a square has
+ *                         only A's
  *   Faults: bad_keydir    entry index whose Galois element is corrupted (-1); for MUL entry 0
  *                         gets an element other than 1
  *           mark_entry    entry index whose RELIN flag is flipped (-1): a MUL entry 0 loses
@@ -105,8 +106,9 @@ void snk_model_drop_image(int h);
  *   max_log_n max_limbs (defaults 64 64 512 16 32, the full build)
  *   show_plan     1 prints the placement, groups and workspace of every call when the case
  *                 is built or predicted
- *   out_shift     ROTSUM: bytes from ct_in to ct_out, a multiple of 64, so the outputs meet
- *                 the input; -1 (default) places them apart
+ *   out_shift     ROTSUM or MUL: bytes from ct_in to ct_out, a multiple of 64, so the
+ *                 outputs meet the input (and B of a MUL, which lies after A); -1 (default)
+ *                 places them apart
  *   out_stride    ROTSUM: bytes between outputs, a multiple of 64 (0, default: an output's size)
  */
 int snk_model_set(int h, const char *name, long long value);
