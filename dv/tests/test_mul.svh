@@ -37,20 +37,38 @@
     return 36 * (level + 1) >= (scale >> 32) + 24;
   endfunction
 
+  // The job's record in the ring says NONE
+  function automatic bit completed(input job_t job);
+    longint unsigned record = RecordBase + 64 * job.ring_index;
+    return snk_tb_mem_byte(record + constant("REC_VALID")) == 1 &&
+        snk_tb_mem_byte(record + constant("REC_STATUS")) == constant("ERR_NONE");
+  endfunction
+
+  // An output written over A or B keeps the input, so only the others are poisoned
+  function automatic void poison_mul(input job_t job);
+    longint unsigned start = output_addr(job, 0);
+    longint unsigned finish = start + snk_model_output_size(job.handle);
+    string inputs[2] = '{"ct_in", "ct_b"};
+    bit meets = 0;
+    foreach (inputs[i]) begin
+      longint unsigned base = snk_model_addr(job.handle, inputs[i]);
+      if (job.op == DescOpMul && start < base + ciphertext_bytes(base) && finish > base) meets = 1;
+    end
+    if (!meets) poison_outputs(job);
+  endfunction
+
   // Jobs in one ring, each bit-exact with the model and its decoded product near float64
   task automatic run_mul_jobs(input string where, input job_t jobs[$], input bit decode[$],
                               input longint unsigned limit);
     ring_setup(8);
     host.write_reg("IRQ_ENABLE", host.field_value("IRQ.DONE", 1) | host.field_value("IRQ.ERROR", 1));
-    foreach (jobs[i]) poison_outputs(jobs[i]);
+    foreach (jobs[i]) poison_mul(jobs[i]);
     foreach (jobs[i]) post_job(jobs[i]);
     set_enable(1);
     doorbell();
     finish_jobs(jobs, limit);
     foreach (jobs[i])
-      if (decode[i] && snk_model_expect_status(jobs[i].handle) == constant("ERR_NONE") &&
-          product_decodes(jobs[i]))
-        check_decoded(jobs[i], where, MulLooseBound);
+      if (decode[i] && completed(jobs[i]) && product_decodes(jobs[i])) check_decoded(jobs[i], where, MulLooseBound);
     foreach (jobs[i]) snk_model_free(jobs[i].handle);
   endtask
 
@@ -72,7 +90,7 @@
   endfunction
 
   // Products and squares at N = 2^12, with and without RESCALE, on 5 limbs in two digits of 3
-  // and 2
+  // and 2, and products written over either input
   task automatic test_mul();
     job_t jobs[$];
     bit decode[$];
@@ -85,6 +103,22 @@
     if (!add_mul("test_mul", seed_value * 7 + 2, 32'h3a00_0002, 4, 3, 2, -1, -1, 0, 0, 1, jobs, decode)) return;
     if (!add_mul("test_mul", seed_value * 7 + 3, 32'h3a00_0003, 4, 3, 2, -1, -1, 1, 1, 2, jobs, decode)) return;
     if (!add_mul("test_mul", seed_value * 7 + 4, 32'h3a00_0004, 4, 3, 2, -1, -1, 1, 0, 3, jobs, decode)) return;
+
+    // The product written over A, and over B, which lies after A
+    for (int i = 0; i < 2; i++) begin
+      job_t job;
+      int handle = new_case(seed_value * 7 + 5 + i);
+      setup_mul(handle, 12, 4, 3, 2, -1, -1, 0, 1);
+      case_set(handle, "out_shift", i * (64 + 2 * 5 * (1 << 12) * 9 / 2));
+      case_set(handle, "tag", 32'h3a00_0005 + i);
+      note("test_mul", $sformatf("job %0d: MUL L 4, level 4, 3 special, dnum 2, with RESCALE, output over %s",
+                                 jobs.size(), i ? "B" : "A"));
+      if (!load_case(handle, CaseBase + (4 + i) * CaseSpacing, job)) return;
+      if (snk_model_addr(handle, "ct_out") != snk_model_addr(handle, i ? "ct_b" : "ct_in"))
+        fail("test_mul", $sformatf("the model does not place the output over %s", i ? "B" : "A"));
+      jobs.push_back(job);
+      decode.push_back(1);
+    end
     run_mul_jobs("test_mul", jobs, decode, 1_500_000);
   endtask
 
@@ -292,11 +326,11 @@
     note("test_mul_errors", $sformatf("entry flags %h, key header flags %h", mem_read32(keydir + KeydirFlags / 8),
                                       snk_tb_mem_byte(key + KeyFlags / 8)));
     poison_outputs(job);
+    post_job(job);
     jobs.push_back(job);
-    post_job(jobs[0]);
     doorbell();
     finish_jobs(jobs, 1_500_000);
-    check_decoded(job, "test_mul_errors", MulLooseBound);
+    if (completed(job)) check_decoded(job, "test_mul_errors", MulLooseBound);
     snk_model_free(job.handle);
   endtask
 
@@ -359,13 +393,12 @@
           fail("tb", $sformatf("%s: the model expects status %0d, not %0d", what,
                                snk_model_expect_status(handle), codes[i]));
         jobs.delete();
-        jobs.push_back(job);
         poison_outputs(job);
         post_job(job);
+        jobs.push_back(job);
         doorbell();
         finish_jobs(jobs, full ? 10_000_000 : 18_000_000);
-        if (i == 0 && snk_model_expect_status(handle) == constant("ERR_NONE"))
-          check_decoded(job, "test_mul_capacity", MulLooseBound);
+        if (i == 0 && completed(job)) check_decoded(job, "test_mul_capacity", MulLooseBound);
         snk_model_free(handle);
       end
     end
@@ -515,11 +548,11 @@
 
     mem.set_latency(50, 25);
     poison_outputs(jobs[1]);
-    rest.push_back(jobs[1]);
     post_job(jobs[1]);
+    rest.push_back(jobs[1]);
     doorbell();
     finish_jobs(rest, 1_000_000);
-    check_decoded(jobs[1], "test_mul_abort", MulLooseBound);
+    if (completed(jobs[1])) check_decoded(jobs[1], "test_mul_abort", MulLooseBound);
     foreach (jobs[i]) snk_model_free(jobs[i].handle);
   endtask
 
@@ -581,11 +614,11 @@
     expect_read_stop("B's header with A at level 0 and RESCALE", level_job, snk_model_addr(handle, "ct_b"));
 
     poison_outputs(jobs[1]);
-    rest.push_back(jobs[1]);
     post_job(jobs[1]);
+    rest.push_back(jobs[1]);
     doorbell();
     finish_jobs(rest, 1_000_000);
-    check_decoded(jobs[1], "test_mul_rd_error", MulLooseBound);
+    if (completed(jobs[1])) check_decoded(jobs[1], "test_mul_rd_error", MulLooseBound);
     foreach (jobs[i]) snk_model_free(jobs[i].handle);
     snk_model_free(handle);
   endtask
