@@ -3,7 +3,8 @@
 // plan places every buffer in the scratchpad, and the key-switch and rescale
 // sub-expanders then write one in-order micro-op stream. A layer runs as a
 // series of such calls that the layer walker hands out, each with its own
-// setup and plan. A unit error or an abort stops expansion, flushes the
+// setup and plan, and a MUL as one call whose streamed key switch follows a
+// tensor pre-pass. A unit error or an abort stops expansion, flushes the
 // pending queues and completes the job once the core is idle.
 module snk_seq_expand
   import snk_pkg::*;
@@ -29,6 +30,7 @@ module snk_seq_expand
     ExIdle,
     ExSetup,
     ExPlan,
+    ExMul,
     ExKs,
     ExRescale,
     ExLayer,
@@ -179,9 +181,11 @@ module snk_seq_expand
   logic [ WsLimbW-1:0] out_offset;
   logic [ WsLimbW-1:0] digit_offset;
   logic [ WsLimbW-1:0] copy_offset;
+  logic [ WsLimbW-1:0] mul_offset;
   logic [AxiAddrW-1:0] ws_acc_addr;
   logic [AxiAddrW-1:0] ws_digit_addr;
   logic [AxiAddrW-1:0] ws_copy_addr;
+  logic [AxiAddrW-1:0] ws_mul_addr;
   logic [AxiAddrW-1:0] stream_bytes;
   logic                overlap_done;
   logic                input_meets;
@@ -219,6 +223,7 @@ module snk_seq_expand
       ws_acc_addr <= '0;
       ws_digit_addr <= '0;
       ws_copy_addr <= '0;
+      ws_mul_addr <= '0;
     end else begin
       if (plan_start) begin
         packed_tables <= cfg.tables_small;
@@ -232,6 +237,7 @@ module snk_seq_expand
       ws_acc_addr <= spill_limb_addr(spill_addr, cfg.log_n, acc_offset);
       ws_digit_addr <= spill_limb_addr(spill_addr, cfg.log_n, digit_offset);
       ws_copy_addr <= spill_limb_addr(spill_addr, cfg.log_n, copy_offset);
+      ws_mul_addr <= spill_limb_addr(spill_addr, cfg.log_n, mul_offset);
       spill_bytes <= ((AxiAddrW'(spill_limbs) + (plan_spill_out ? AxiAddrW'(out_limbs) : '0)) *
           AxiAddrW'(9)) << (cfg.log_n - 1'b1);
       stream_bytes <= (AxiAddrW'(stream_limbs) * AxiAddrW'(9)) << (cfg.log_n - 1'b1);
@@ -262,6 +268,7 @@ module snk_seq_expand
     run_cfg.ws_acc_addr = ws_acc_addr;
     run_cfg.ws_digit_addr = ws_digit_addr;
     run_cfg.ws_copy_addr = ws_copy_addr;
+    run_cfg.ws_mul_addr = ws_mul_addr;
   end
 
   snk_seq_plan #(
@@ -289,6 +296,7 @@ module snk_seq_expand
       .overlap_done  (overlap_done),
       .input_meets   (input_meets),
       .input_meets_elsewhere(input_meets_elsewhere),
+      .mul           (cfg.mul),
       .done          (plan_done),
       .fits          (plan_fits),
       .spill         (plan_spill),
@@ -304,6 +312,7 @@ module snk_seq_expand
       .out_offset    (out_offset),
       .digit_offset  (digit_offset),
       .copy_offset   (copy_offset),
+      .mul_offset    (mul_offset),
       .base_row      (base_row)
   );
 
@@ -350,9 +359,17 @@ module snk_seq_expand
   logic add_done;
   logic add_valid;
   emit_t add_emit;
+  logic mul_start;
+  logic mul_done;
+  logic mul_valid;
+  emit_t mul_emit;
+  logic plan_taken;
 
+  // A streamed MUL writes its tensor product to the workspace before the key switch
   assign clear = (state == ExStop);
-  assign ks_start = (state == ExPlan) && plan_done && plan_ok && !stop_pending;
+  assign plan_taken = (state == ExPlan) && plan_done && plan_ok && !stop_pending;
+  assign mul_start = plan_taken && cfg.mul && plan_stream;
+  assign ks_start = (plan_taken && !mul_start) || ((state == ExMul) && mul_done && !stop_pending);
   assign loop_start = ks_start && !plan_stream;
   assign stream_start = ks_start && plan_stream;
 
@@ -409,6 +426,19 @@ module snk_seq_expand
       .emit_valid(rs_valid),
       .emit_ready(emit_ready && state == ExRescale),
       .emit      (rs_emit)
+  );
+
+  snk_seq_mul u_mul (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .cfg       (run_cfg),
+      .base_row  (base_row),
+      .start     (mul_start),
+      .done      (mul_done),
+      .emit_valid(mul_valid),
+      .emit_ready(emit_ready && state == ExMul),
+      .emit      (mul_emit)
   );
 
   snk_seq_layer_add u_add (
@@ -470,6 +500,10 @@ module snk_seq_expand
       ExKs: begin
         in_valid = ks_valid;
         in_emit  = ks_emit;
+      end
+      ExMul: begin
+        in_valid = mul_valid;
+        in_emit  = mul_emit;
       end
       ExRescale: begin
         in_valid = rs_valid;
@@ -693,8 +727,16 @@ module snk_seq_expand
               error <= ERR_CAPACITY;
               state <= layer ? ExStop : ExDone;
             end else begin
-              state <= ExKs;
+              state <= (cfg.mul && plan_stream) ? ExMul : ExKs;
             end
+          end
+        end
+
+        ExMul: begin
+          if (stop_pending) begin
+            state <= ExStop;
+          end else if (mul_done) begin
+            state <= ExKs;
           end
         end
 
@@ -765,7 +807,8 @@ module snk_seq_expand
             below_log_q;
       end else begin
         result_level <= cfg.rescale ? 8'(cfg.level) - 8'd1 : 8'(cfg.level);
-        result_log_scale <= in_log_scale + weight_log_scale - (cfg.rescale ? level_log_q : '0);
+        result_log_scale <= in_log_scale + (cfg.mul ? '0 : weight_log_scale) -
+            (cfg.rescale ? level_log_q : '0);
       end
     end
   end

@@ -33,6 +33,7 @@ module snk_seq_plan
     input logic              overlap_done,
     input logic              input_meets,
     input logic              input_meets_elsewhere,
+    input logic              mul,
 
     output logic                done,
     output logic                fits,
@@ -49,6 +50,7 @@ module snk_seq_plan
     output logic [ WsLimbW-1:0] out_offset,
     output logic [ WsLimbW-1:0] digit_offset,
     output logic [ WsLimbW-1:0] copy_offset,
+    output logic [ WsLimbW-1:0] mul_offset,
     output logic [SpadRowW-1:0] base_row     [NumPools]
 );
 
@@ -108,6 +110,8 @@ module snk_seq_plan
   logic        [  PlanW-1:0] spill_acc_slots;
   logic                      shares_source_bank;
   logic                      ring_fits;
+  logic        [  PlanW-1:0] d1_size;
+  logic        [  PlanW-1:0] d1_slot;
 
   // Streamed trial and the best configuration that fits
   logic        [ CountW-1:0] trial_size;
@@ -292,8 +296,13 @@ module snk_seq_plan
   assign spill_acc_slots = ((PlanW'(inner_outputs) << 1) > PlanW'(num_special)) ?
       PlanW'(inner_outputs) << 1 : PlanW'(num_special);
 
+  // The d1 pool of a MUL follows c1 within the same walk step, so the walks
+  // of other calls keep their cycle counts
+  assign d1_size = !mul ? '0 : stream ? PlanW'(1) : PlanW'(num_q);
+  assign d1_slot = start_slot + pool_size;
+
   assign start_slot = align_before ? ((cursor + bank_mask) & ~bank_mask) : cursor;
-  assign end_slot = start_slot + pool_size;
+  assign end_slot = start_slot + pool_size + ((pool == PoolC1) ? d1_size : '0);
 
   assign walk_fits = (cursor <= PlanW'(total_slots)) && (!stream || block_set <= CountW'(RingSetMax));
 
@@ -350,6 +359,7 @@ module snk_seq_plan
       out_offset <= '0;
       digit_offset <= '0;
       copy_offset <= '0;
+      mul_offset <= '0;
     end else begin
       case (state)
         PlanIdle: begin
@@ -504,8 +514,8 @@ module snk_seq_plan
         // Workspace limbs of the streamed call. With RESCALE only the rescale
         // writes outputs, after the last group has read the whole input.
         PlanProducts: begin
-          copy_input <= !rescale && ((after || groups == CountW'(1)) ? input_meets_elsewhere :
-              input_meets);
+          copy_input <= !rescale && !mul &&
+              ((after || groups == CountW'(1)) ? input_meets_elsewhere : input_meets);
           acc_limbs <= (WsLimbW'(group_size) * WsLimbW'(num_special)) << 1;
           out_limbs <= (WsLimbW'(outputs) * WsLimbW'(num_q)) << 1;
           digit_limbs <= WsLimbW'(digits) * WsLimbW'(num_special) +
@@ -516,7 +526,7 @@ module snk_seq_plan
         end
 
         // Pools back to back: c1 coefficients, special accumulators, outputs,
-        // parked digits, input copy
+        // parked digits, input copy, and last the tensor product of a MUL
         PlanLimbs: begin
           acc_offset <= keyed ? WsLimbW'(num_q) : '0;
           out_offset <= keyed ? WsLimbW'(num_q) + acc_limbs : '0;
@@ -525,10 +535,14 @@ module snk_seq_plan
           copy_offset <= (keyed ? WsLimbW'(num_q) + acc_limbs : '0) +
               ((rescale || (after && groups != CountW'(1))) ? out_limbs : '0) +
               ((keyed && groups != CountW'(1)) ? digit_limbs : '0);
+          mul_offset <= (keyed ? WsLimbW'(num_q) + acc_limbs : '0) +
+              ((rescale || (after && groups != CountW'(1))) ? out_limbs : '0) +
+              ((keyed && groups != CountW'(1)) ? digit_limbs : '0);
           stream_limbs <= (keyed ? WsLimbW'(num_q) + acc_limbs : '0) +
               ((rescale || (after && groups != CountW'(1))) ? out_limbs : '0) +
               ((keyed && groups != CountW'(1)) ? digit_limbs : '0) +
-              (copy_input ? WsLimbW'(num_q) << 1 : '0);
+              (copy_input ? WsLimbW'(num_q) << 1 : '0) +
+              (mul ? (WsLimbW'(num_q) << 1) + WsLimbW'(num_q) : '0);
           state <= PlanDone;
         end
 
@@ -555,6 +569,9 @@ module snk_seq_plan
       end
     end else if (state == PlanWalk) begin
       base_row[pool] <= SpadRowW'(start_slot) << log_slot_rows;
+      if (pool == PoolC1) begin
+        base_row[PoolD1] <= SpadRowW'(d1_slot) << log_slot_rows;
+      end
     end
   end
 

@@ -34,7 +34,7 @@ module snk_expand_chk
   function automatic logic ws_region(input logic [RegionW-1:0] region);
     return (region >= RegWsKernel && region <= RegWsLayer + 1'b1) || region == RegWsCoef ||
         region == RegWsAccP || region == RegWsOut || region == RegWsDigit ||
-        region == RegWsCopy || region == RegWsSumNext;
+        region == RegWsCopy || region == RegWsSumNext || region == RegWsMul;
   endfunction
 
   logic in_workspace;
@@ -190,6 +190,42 @@ module snk_expand_chk
   assign digits_ahead = snk_seq_expand.u_ks.state == KsRotStart &&
       snk_seq_expand.u_ks.digit_position == snk_seq_expand.u_ks.position + 1'b1;
   assign done_err = snk_seq_expand.job.done_err;
+
+  // The one call of a MUL
+  assert property (ks_start && ks_cfg.mul |-> ks_cfg.rotations == CountW'(1) &&
+                   ks_cfg.outputs == CountW'(1) && ks_cfg.inner_outputs == CountW'(1) &&
+                   ks_cfg.unit_weight && !ks_cfg.after && ks_cfg.has_keyed &&
+                   ks_cfg.keyed_mask == MaxRotations'(1) && ks_cfg.first_keyed == '0 &&
+                   ks_cfg.last_keyed == '0 && ks_cfg.num_q == ks_cfg.level + 1'b1 &&
+                   !ks_cfg.copy_input)
+  else $error("MUL call with the wrong shape");
+
+  assert property (ks_start && ks_cfg.mul && ks_cfg.square |->
+                   ks_cfg.ct_b_addr == ks_cfg.ct_in_addr &&
+                   ks_cfg.a_poly_bytes == ks_cfg.b_poly_bytes)
+  else $error("square with two inputs");
+
+  assert property (ks_start && ks_cfg.mul |-> ks_cfg.a_poly_bytes >= ks_cfg.out_poly_bytes &&
+                   ks_cfg.b_poly_bytes >= ks_cfg.out_poly_bytes)
+  else $error("MUL above the level of an input");
+
+  assert property (snk_seq_expand.mul_start |-> ks_cfg.mul && ks_cfg.stream)
+  else $error("tensor pre-pass outside a streamed MUL");
+
+  assert property (ks_start && ks_cfg.mul && ks_cfg.stream |->
+                   ks_cfg.ws_mul_addr >= ws_addr && 64'(ks_cfg.ws_mul_addr) +
+                   64'(ks_cfg.limb_bytes) * 64'(3 * int'(ks_cfg.num_q)) <=
+                   64'(ws_addr) + 64'(ws_size))
+  else $error("tensor object outside the workspace");
+
+  c_mul_square :
+  cover property (ks_start && ks_cfg.mul && ks_cfg.square);
+
+  c_mul_levels_differ :
+  cover property (ks_start && ks_cfg.mul && ks_cfg.a_poly_bytes != ks_cfg.b_poly_bytes);
+
+  c_mul_streamed :
+  cover property (ks_start && ks_cfg.mul && ks_cfg.stream);
 
   // Corner cases of the specification
   c_rot_zero :

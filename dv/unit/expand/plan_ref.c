@@ -7,7 +7,7 @@ extern "C" {
 
 enum { POOL_TMP, POOL_SCRATCH, POOL_C0, POOL_C1, POOL_COEF, POOL_TABLE, POOL_DIGIT, POOL_RING,
        POOL_TEMP, POOL_ACC_Q, POOL_ACC_P, POOL_OUT, POOL_NTT_OUT, POOL_STORE, POOL_RCOEF,
-       POOL_MODDOWN, POOL_SOURCE, POOL_PARTIAL_UP, POOL_PARTIAL_DOWN, NUM_POOLS };
+       POOL_MODDOWN, POOL_SOURCE, POOL_PARTIAL_UP, POOL_PARTIAL_DOWN, POOL_D1, NUM_POOLS };
 
 enum { TRY_RESIDENT, TRY_SPILL, TRY_SPILL_OUT, TRY_SEARCH, TRY_EXTRA, TRY_FINAL };
 
@@ -21,14 +21,14 @@ typedef struct {
 
 // Call shape
 static int slots_total, slots_per_bank, log_n, n, k, alpha, digits, outputs, rotations;
-static int unit_weight, rescale, keyed, packed, allow_spill, meets, meets_elsewhere;
+static int unit_weight, rescale, keyed, packed, allow_spill, meets, meets_elsewhere, mul;
 
 // Result
 static trial_t trials[MAX_TRIALS];
 static int num_trials;
 static int base[NUM_POOLS], size[NUM_POOLS];
 static int result_fits, result_kind, result_size, result_groups, result_targets, result_buffer;
-static int result_copy, result_limbs;
+static int result_copy, result_limbs, result_mul_offset;
 
 static int after(void) { return outputs > rotations; }
 static int inner(void) { return outputs > rotations ? rotations : outputs; }
@@ -49,6 +49,7 @@ static int resident(void) {
   place(POOL_TMP, 2);
   place(POOL_C0, n);
   place(POOL_C1, n);
+  place(POOL_D1, mul ? n : 0);
   place(POOL_TABLE, tables());
   place(POOL_RING, 2 * ring_set());
   place(POOL_TEMP, (A || unit_weight) ? 0 : 4);
@@ -75,6 +76,7 @@ static int spilled(int out) {
   int e = cursor - 1;
   place(POOL_C0, n);
   place(POOL_C1, n);
+  place(POOL_D1, mul ? n : 0);
   place(POOL_TABLE, tables());
   place(POOL_RING, 2 * ring_set());
   place(POOL_TEMP, (A || unit_weight) ? 0 : 4);
@@ -101,6 +103,7 @@ static int streamed(int J, int targets, int buffer) {
   place(POOL_OUT, rescale);
   place(POOL_C0, 1);
   place(POOL_C1, !keyed);
+  place(POOL_D1, mul);
   place(POOL_TABLE, (keyed || rescale) ? tables() : 0);
   place(POOL_SOURCE, keyed ? 2 : 0);
   place(POOL_PARTIAL_UP, keyed);
@@ -146,6 +149,7 @@ static void run(void) {
   result_fits = 0;
   result_kind = -1;
   result_size = result_groups = result_targets = result_buffer = result_copy = result_limbs = 0;
+  result_mul_offset = 0;
 
   // Resident, then spilled for a keyed call, both only with one ring set of at most 12 entries
   if (F <= RING_SET_MAX) {
@@ -200,19 +204,22 @@ final:
   result_buffer = buffer;
 
   // Workspace limbs of a streamed call
-  result_copy = !rescale && ((after() || H == 1) ? meets_elsewhere : meets);
+  // A MUL reads the tensor product from the workspace, never the inputs
+  result_copy = !mul && !rescale && ((after() || H == 1) ? meets_elsewhere : meets);
   result_limbs = 0;
   if (keyed) result_limbs += n + 2 * J * k;
   if (rescale || (after() && H > 1)) result_limbs += 2 * outputs * n;
   if (keyed && H > 1) result_limbs += digits * k + (digits - 1) * n;
   if (result_copy) result_limbs += 2 * n;
+  result_mul_offset = result_limbs;
+  if (mul) result_limbs += 3 * n;
 }
 
-// Build: lanes, banks, rows a bank. Call: N, n, k, alpha, digits, O, R, flags.
+// Build: lanes, banks, rows a bank. Call: N, n, k, alpha, digits, O, R, flags, MUL.
 void plan_ref_run(int lanes, int banks, int bank_rows, int call_log_n, int q_limbs, int special,
                   int call_alpha, int call_digits, int call_outputs, int call_rotations,
                   int call_unit_weight, int call_rescale, int call_keyed, int call_packed,
-                  int call_meets, int call_meets_elsewhere) {
+                  int call_meets, int call_meets_elsewhere, int call_mul) {
   int slot_rows = (1 << call_log_n) / lanes;
   slots_total = banks * bank_rows / slot_rows;
   slots_per_bank = bank_rows >= slot_rows ? bank_rows / slot_rows : 1;
@@ -230,6 +237,7 @@ void plan_ref_run(int lanes, int banks, int bank_rows, int call_log_n, int q_lim
   allow_spill = call_keyed && special != 0;
   meets = call_meets;
   meets_elsewhere = call_meets_elsewhere;
+  mul = call_mul;
   memset(base, 0, sizeof base);
   memset(size, 0, sizeof size);
   run();
@@ -258,6 +266,9 @@ void plan_ref_result(int *fits, int *kind, int *J, int *H, int *targets, int *bu
   *copy = result_copy;
   *limbs = result_limbs;
 }
+
+// First workspace limb of a MUL's tensor product, after the call's own limbs
+int plan_ref_mul_offset(void) { return result_mul_offset; }
 
 // Base slot and size of a pool in the last walk
 void plan_ref_pool(int pool, int *first, int *slots) {

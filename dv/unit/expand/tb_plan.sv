@@ -33,9 +33,11 @@ module tb_plan;
     input int keyed,
     input int tables_packed,
     input int meets,
-    input int meets_elsewhere
+    input int meets_elsewhere,
+    input int mul
   );
   import "DPI-C" function int plan_ref_num_trials();
+  import "DPI-C" function int plan_ref_mul_offset();
   import "DPI-C" function void plan_ref_trial(
     input  int i,
     output int kind,
@@ -83,6 +85,7 @@ module tb_plan;
   logic              overlap_done;
   logic              input_meets;
   logic              input_meets_elsewhere;
+  logic              mul;
 
   // One plan a build: 0 is the full build, 1 the reduced one
   localparam int NumBuilds = 2;
@@ -102,6 +105,7 @@ module tb_plan;
   logic                second_buf  [NumBuilds];
   logic                copy_input  [NumBuilds];
   logic [ WsLimbW-1:0] limbs       [NumBuilds];
+  logic [ WsLimbW-1:0] mul_offset  [NumBuilds];
   logic [SpadRowW-1:0] base_row    [NumBuilds] [NumPools];
 
   // Walk results as each plan checks them
@@ -139,6 +143,7 @@ module tb_plan;
         .overlap_done         (overlap_done),
         .input_meets          (input_meets),
         .input_meets_elsewhere(input_meets_elsewhere),
+        .mul                  (mul),
         .done                 (done[b]),
         .fits                 (fits[b]),
         .spill                (spill[b]),
@@ -150,6 +155,7 @@ module tb_plan;
         .second_buffer        (second_buf[b]),
         .copy_input           (copy_input[b]),
         .stream_limbs         (limbs[b]),
+        .mul_offset           (mul_offset[b]),
         .base_row             (base_row[b])
     );
 
@@ -197,6 +203,7 @@ module tb_plan;
     int tables_packed;
     int meets;
     int meets_elsewhere;
+    int mul;
   } shape_t;
 
   shape_t shape;
@@ -222,6 +229,7 @@ module tb_plan;
     keyed = s.keyed != 0;
     input_meets = s.meets != 0;
     input_meets_elsewhere = s.meets_elsewhere != 0;
+    mul = s.mul != 0;
     overlap_done = 1'b0;
     got_count = 0;
     @(posedge clk);
@@ -257,7 +265,7 @@ module tb_plan;
     b = s.build;
     plan_ref_run(BuildLanes[b], BuildBanks[b], BuildRows[b], s.log_n, s.n, s.k,
                  (s.top + s.dnum - 1) / s.dnum, int'(digits), s.outputs, s.rotations, s.unit_weight,
-                 s.rescale, s.keyed, s.tables_packed, s.meets, s.meets_elsewhere);
+                 s.rescale, s.keyed, s.tables_packed, s.meets, s.meets_elsewhere, s.mul);
     count = plan_ref_num_trials();
     if (count != got_count) fail($sformatf("%0d walks, reference %0d", got_count, count));
     for (int i = 0; i < count && i < got_count; i++) begin
@@ -311,6 +319,12 @@ module tb_plan;
            r_buffer,
            r_copy,
            r_limbs
+           ));
+    if (r_kind == TrySearch && s.mul != 0 && int'(mul_offset[b]) != plan_ref_mul_offset())
+      fail($sformatf(
+           "tensor product at workspace limb %0d, reference %0d",
+           mul_offset[b],
+           plan_ref_mul_offset()
            ));
 
     // Base slot of every pool that the last walk placed
@@ -426,6 +440,18 @@ module tb_plan;
     s.tables_packed = tables_packed;
     s.meets = 0;
     s.meets_elsewhere = 0;
+    s.mul = 0;
+    return s;
+  endfunction
+
+  // The one call of a MUL: R = 1, O = 1, unit weight, keyed, with the d1 pool
+  function automatic shape_t make_mul(input int build, input int log_n, input int n, input int top,
+                                      input int k, input int dnum, input int rescale,
+                                      input int tables_packed);
+    shape_t s;
+    s = make_shape(build, log_n, n, k, dnum, 1, 1, 1, rescale, 1, tables_packed);
+    s.top = top;
+    s.mul = 1;
     return s;
   endfunction
 
@@ -571,6 +597,57 @@ module tb_plan;
     expect_walk(TrySearch, 1, 1, 0, 24);
     run_stated("largest reduced 2^12", make_shape(1, 12, 32, 20, 4, 5, 5, 0, 1, 1, 0));
     expect_walk(TrySearch, 1, 1, 0, 49);
+
+    // MUL at 2^14, 12 limbs, k = 4, dnum 3 with RESCALE: 113 of 128 slots, resident
+    run_stated("MUL resident at 2^14", make_mul(0, 14, 12, 12, 4, 3, 1, 1));
+    expect_walk(TryResident, 0, 0, 0, 113);
+    expect_result(TryResident, 0, 0, 0, 0, 0, 0, 0);
+
+    // The same MUL at 32 limbs, k = 12 on the reduced build: 41 slots at J = 1 and
+    // 216 workspace limbs, the tensor product after the call's own 120
+    run_stated("MUL streamed on the reduced build", make_mul(1, 12, 32, 32, 12, 3, 1, 1));
+    expect_walk(TrySearch, 1, 1, 0, 41);
+    expect_result(TrySearch, 1, 1, 0, 0, 0, 216, 0);
+    if (mul_offset[1] != WsLimbW'(120))
+      fail($sformatf("tensor product at workspace limb %0d, stated 120", mul_offset[1]));
+
+    // A MUL without RESCALE never copies its input, even with the output over it
+    s = make_mul(1, 12, 32, 32, 12, 3, 0, 1);
+    s.meets = 1;
+    s.meets_elsewhere = 1;
+    run_stated("MUL streamed over its input", s);
+    expect_result(TrySearch, 1, 1, 0, 0, 0, -1, 0);
+
+    // Level 0, spilled and deep calls on the full build
+    run_stated("MUL at level 0", make_mul(0, 14, 1, 12, 4, 3, 0, 1));
+    run_stated("MUL at 2^16 with 32 limbs", make_mul(0, 16, 32, 32, 12, 3, 1, 1));
+    run_stated("MUL at 2^15 with a short digit", make_mul(0, 15, 10, 12, 4, 3, 1, 0));
+  endtask
+
+  // Random MUL calls, drawn after the other random cases
+  task automatic random_mul_cases();
+    shape_t s;
+    for (int c = 0; c < RandomCases / 4; c++) begin
+      s.build = $urandom_range(3) == 0 ? 1 : 0;
+      s.log_n = s.build == 1 ? 12 : 12 + $urandom_range(4);
+      s.top = 1 + $urandom_range(31);
+      s.n = 1 + $urandom_range(s.top - 1);
+      s.k = 1 + $urandom_range(11);
+      s.dnum = 1 + $urandom_range(s.top < 4 ? s.top - 1 : 3);
+      s.rotations = 1;
+      s.outputs = 1;
+      s.unit_weight = 1;
+      s.rescale = $urandom_range(1);
+      s.keyed = 1;
+      s.tables_packed = $urandom_range(2) != 0;
+      s.meets = $urandom_range(1);
+      s.meets_elsewhere = s.meets && $urandom_range(1);
+      s.mul = 1;
+      name = $sformatf("random MUL %0d", c);
+      shape = s;
+      run_plan(s, $urandom_range(80));
+      compare(s);
+    end
   endtask
 
   // Random calls within the ranges against the reference
@@ -591,6 +668,7 @@ module tb_plan;
       s.tables_packed = $urandom_range(2) != 0;
       s.meets = $urandom_range(1);
       s.meets_elsewhere = s.meets && $urandom_range(1);
+      s.mul = 0;
       name = $sformatf("random %0d", c);
       shape = s;
       run_plan(s, $urandom_range(80));
@@ -609,6 +687,7 @@ module tb_plan;
     @(posedge clk);
     stated_cases();
     random_cases();
+    random_mul_cases();
     $display("tb_plan: %0d plans, longest %0d cycles", cases_run, max_cycles);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
