@@ -1,8 +1,8 @@
 # Lanes at 8 lanes, a read queue of 2 and an output queue of 4, the read port
 # answering 2 cycles after each request and the write port always ready:
-# micro-ops of 1 or 2 rows retire in order, none unasked, the unit is busy
-# while one is held, and the oldest retires within 23 cycles of being taken
-# or of the retire before it. The datapath is a stand-in with its 11-cycle
+# micro-ops of 1 or 2 rows other than the tensor pair retire in order, none
+# unasked, the unit is busy while one is held, and the oldest retires within
+# 23 cycles of being taken or of the retire before it. The datapath is a stand-in with its 11-cycle
 # latency and side band.
 # bmc: bounded to 27 cycles. A micro-op taken in the first cycle after reset
 # reaches the bound at step 26, so the depth covers the first micro-ops only

@@ -1,10 +1,13 @@
 // Proof harness for the lanes' progress at 8 lanes, a read queue of 2 and an
 // output queue of 4. The read port answers every request two cycles later and
 // the scratchpad write port is always ready, so nothing stalls the unit. Each
-// micro-op covers 1 or 2 rows.
+// micro-op covers 1 or 2 rows. With TENSOR set every micro-op is a tensor
+// micro-op, otherwise none is.
 module lanes_progress_fv
   import snk_pkg::*;
-(
+#(
+    parameter bit TENSOR = 1'b0
+) (
     input logic            clk,
     input logic            rst_n,
     input logic            uop_valid,
@@ -16,7 +19,7 @@ module lanes_progress_fv
   localparam int unsigned Lanes = 8;
   localparam int unsigned ReadLatency = 2;
   localparam int unsigned MaxRows = 2;
-  localparam int unsigned Bound = 23;
+  localparam int unsigned Bound = TENSOR ? 44 : 23;
   localparam int unsigned WaitW = 6;
   localparam int unsigned Held = 8;
 
@@ -82,6 +85,7 @@ module lanes_progress_fv
       assume (uop.valid && {uop_tag, uop_op, uop_rows} == offer_q);
     end
     assume (uop_rows != '0);
+    assume (TENSOR == (uop_op inside {LOP_TENSOR0, LOP_TENSOR1}));
     assume (32'(uop_rows) <= MaxRows);
   end
 

@@ -4,6 +4,8 @@
 // are issued only while the output queue has room for every row in flight,
 // because neither the responses nor the datapath can be stalled. A block
 // operand b holds just the micro-op's rows, so it is read from its own row on.
+// A tensor micro-op runs as two passes of multiplies over its rows, and
+// retires once, after the second.
 module snk_lanes_ctrl
   import snk_pkg::*;
 #(
@@ -49,14 +51,27 @@ module snk_lanes_ctrl
   typedef struct packed {
     logic [TagW-1:0]     tag;
     lane_op_e            op;
+    lane_op_e            second_op;
     logic [CoeffW-1:0]   q;
     logic [MuW-1:0]      mu;
     logic [CoeffW-1:0]   k;
     logic [SpadRowW-1:0] dst;
+    logic [SpadRowW-1:0] second_dst;
   } context_t;
+
+  // Operands of the second pass of a tensor micro-op
+  typedef struct packed {
+    logic [SpadRowW-1:0] base_a;
+    logic [SpadRowW-1:0] base_b;
+    logic                block_b;
+    logic [SpadRowW-1:0] base_c;
+    logic                has_c;
+    logic                drain;
+  } pass_t;
 
   typedef struct packed {
     logic                slot;
+    logic                second;
     operand_e            operand;
     logic                row_done;
     logic                last_row;
@@ -73,7 +88,7 @@ module snk_lanes_ctrl
   localparam int unsigned OutW = RowDataW + SideW;
 
   function automatic logic needs_b(input lane_op_e op);
-    return op inside {LOP_ADD, LOP_SUB, LOP_MUL, LOP_MAC, LOP_SUBMULC};
+    return op inside {LOP_ADD, LOP_SUB, LOP_MUL, LOP_MAC, LOP_SUBMULC, LOP_TENSOR0, LOP_TENSOR1};
   endfunction
 
   function automatic logic needs_c(input lane_op_e op);
@@ -100,6 +115,19 @@ module snk_lanes_ctrl
   logic     [     LogNW-1:0] log_n;
   logic                      read_slot;
 
+  // Tensor passes
+  logic                      second_pass;
+  logic                      second_pending;
+  logic                      drain_wait;
+  pass_t                     second_operands;
+  logic     [  LimbRowW-1:0] first_row;
+  logic     [    LimbRowW:0] num_rows;
+  logic                      pass_end_row;
+  logic                      pass_end;
+  logic                      accept_tensor;
+  logic                      accept_tensor1;
+  uop_t                      offered;
+
   // Flow control counts
   logic     [ OutCountW-1:0] rows_inflight;
   logic     [ReadCountW-1:0] reads_outstanding;
@@ -113,13 +141,14 @@ module snk_lanes_ctrl
 
   assign uop.ready = rst_n && !reader_active && !slot_used[fill_slot];
   assign accept = uop.valid && uop.ready;
+  assign offered = uop.issue.uop;
 
   // Read requests
   assign row_start = (operand == OPERAND_A);
   assign row_done = (operand == OPERAND_C) || (operand == OPERAND_B && !has_c) ||
       (operand == OPERAND_A && !has_b && !has_c);
 
-  assign rd.req_valid = reader_active && (32'(reads_outstanding) < READ_DEPTH) &&
+  assign rd.req_valid = reader_active && !drain_wait && (32'(reads_outstanding) < READ_DEPTH) &&
       (!row_start || 32'(rows_inflight) < OUT_DEPTH);
   assign rd.req_index = (operand == OPERAND_B && block_b) ? block_index : row_index;
   assign rd.req_log_n = log_n;
@@ -128,25 +157,39 @@ module snk_lanes_ctrl
   assign rd.req_base = (operand == OPERAND_B) ? base_b : (operand == OPERAND_C) ? base_c : base_a;
   assign rd.req_galois = (operand == OPERAND_A) ? galois : GaloisW'(1'b1);
 
+  assign accept_tensor = (offered.op inside {LOP_TENSOR0, LOP_TENSOR1});
+  assign accept_tensor1 = (offered.op == LOP_TENSOR1);
+  assign pass_end_row = row_done && (rows_left == (LimbRowW + 1)'(1'b1));
+  assign pass_end = read_fire && pass_end_row;
+
   // Reader sequence
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      reader_active <= 1'b0;
-      operand       <= OPERAND_A;
-      rows_left     <= '0;
-      fill_slot     <= 1'b0;
-      read_slot     <= 1'b0;
+      reader_active  <= 1'b0;
+      operand        <= OPERAND_A;
+      rows_left      <= '0;
+      fill_slot      <= 1'b0;
+      read_slot      <= 1'b0;
+      second_pass    <= 1'b0;
+      second_pending <= 1'b0;
     end else if (accept) begin
-      reader_active <= 1'b1;
-      operand       <= OPERAND_A;
-      rows_left     <= uop.issue.uop.num_rows;
-      read_slot     <= fill_slot;
-      fill_slot     <= !fill_slot;
+      reader_active  <= 1'b1;
+      operand        <= OPERAND_A;
+      rows_left      <= uop.issue.uop.num_rows;
+      read_slot      <= fill_slot;
+      fill_slot      <= !fill_slot;
+      second_pass    <= 1'b0;
+      second_pending <= accept_tensor;
     end else if (read_fire) begin
-      if (row_done) begin
+      if (pass_end && second_pending) begin
+        operand        <= OPERAND_A;
+        rows_left      <= num_rows;
+        second_pass    <= 1'b1;
+        second_pending <= 1'b0;
+      end else if (row_done) begin
         operand   <= OPERAND_A;
         rows_left <= rows_left - 1'b1;
-        if (rows_left == (LimbRowW + 1)'(1'b1)) begin
+        if (pass_end) begin
           reader_active <= 1'b0;
         end
       end else if (operand == OPERAND_A && has_b) begin
@@ -157,18 +200,50 @@ module snk_lanes_ctrl
     end
   end
 
+  // The second pass of LOP_TENSOR1 accumulates onto the rows of the first, so
+  // its reads wait until every row of the first has been written. The
+  // scratchpad performs a write before any later request on another port.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_wait <= 1'b0;
+    end else if (pass_end && second_pending) begin
+      drain_wait <= second_operands.drain;
+    end else if (rows_inflight == '0) begin
+      drain_wait <= 1'b0;
+    end
+  end
+
+  // Operands of each pass. LOP_TENSOR0 multiplies src 0 by 1 into dst 0, then
+  // src 2 by 3 into dst 1. LOP_TENSOR1 multiplies src 0 by 3 into dst 0, then
+  // adds src 2 times src 1 to it.
   always_ff @(posedge clk) begin
     if (accept) begin
-      row_index   <= uop.issue.uop.first_row;
+      row_index               <= offered.first_row;
+      block_index             <= '0;
+      block_b                 <= offered.src[1].block && !accept_tensor1;
+      has_b                   <= needs_b(lane_op_e'(offered.op));
+      has_c                   <= needs_c(lane_op_e'(offered.op));
+      base_a                  <= offered.src[0].row;
+      base_b                  <= accept_tensor1 ? offered.src[3].row : offered.src[1].row;
+      base_c                  <= offered.src[2].row;
+      galois                  <= accept_tensor ? GaloisW'(1'b1) : offered.galois;
+      log_n                   <= offered.log_n;
+      first_row               <= offered.first_row;
+      num_rows                <= offered.num_rows;
+      second_operands.base_a  <= offered.src[2].row;
+      second_operands.base_b  <= accept_tensor1 ? offered.src[1].row : offered.src[3].row;
+      second_operands.block_b <= offered.src[1].block && accept_tensor1;
+      second_operands.base_c  <= offered.dst[0].row;
+      second_operands.has_c   <= accept_tensor1;
+      second_operands.drain   <= accept_tensor1;
+    end else if (pass_end && second_pending) begin
+      row_index   <= first_row;
       block_index <= '0;
-      block_b     <= uop.issue.uop.src[1].block;
-      has_b       <= needs_b(lane_op_e'(uop.issue.uop.op));
-      has_c       <= needs_c(lane_op_e'(uop.issue.uop.op));
-      base_a      <= uop.issue.uop.src[0].row;
-      base_b      <= uop.issue.uop.src[1].row;
-      base_c      <= uop.issue.uop.src[2].row;
-      galois      <= uop.issue.uop.galois;
-      log_n       <= uop.issue.uop.log_n;
+      block_b     <= second_operands.block_b;
+      has_c       <= second_operands.has_c;
+      base_a      <= second_operands.base_a;
+      base_b      <= second_operands.base_b;
+      base_c      <= second_operands.base_c;
     end else if (read_fire && row_done) begin
       row_index   <= row_index + 1'b1;
       block_index <= block_index + 1'b1;
@@ -178,12 +253,14 @@ module snk_lanes_ctrl
   // Context slots
   always_ff @(posedge clk) begin
     if (accept) begin
-      slots[fill_slot].tag <= uop.issue.tag;
-      slots[fill_slot].op  <= lane_op_e'(uop.issue.uop.op);
-      slots[fill_slot].q   <= uop.issue.prime.q;
-      slots[fill_slot].mu  <= uop.issue.prime.mu;
-      slots[fill_slot].k   <= uop.issue.uop.imm;
-      slots[fill_slot].dst <= uop.issue.uop.dst[0].row;
+      slots[fill_slot].tag        <= uop.issue.tag;
+      slots[fill_slot].op         <= accept_tensor ? LOP_MUL : lane_op_e'(offered.op);
+      slots[fill_slot].second_op  <= accept_tensor1 ? LOP_MAC : LOP_MUL;
+      slots[fill_slot].q          <= uop.issue.prime.q;
+      slots[fill_slot].mu         <= uop.issue.prime.mu;
+      slots[fill_slot].k          <= offered.imm;
+      slots[fill_slot].dst        <= offered.dst[0].row;
+      slots[fill_slot].second_dst <= accept_tensor1 ? offered.dst[0].row : offered.dst[1].row;
     end
   end
 
@@ -210,9 +287,10 @@ module snk_lanes_ctrl
   logic  read_full;
 
   assign read_entry.slot = read_slot;
+  assign read_entry.second = second_pass;
   assign read_entry.operand = operand;
   assign read_entry.row_done = row_done;
-  assign read_entry.last_row = row_done && (rows_left == (LimbRowW + 1)'(1'b1));
+  assign read_entry.last_row = pass_end_row && !second_pending;
   assign read_entry.index = row_index;
 
   snk_lanes_queue #(
@@ -255,15 +333,17 @@ module snk_lanes_ctrl
     end
   end
 
-  side_t launch_fields;
+  side_t                launch_fields;
+  logic  [SpadRowW-1:0] launch_dst;
 
-  assign launch_fields.row  = head_context.dst + SpadRowW'(read_head.index);
+  assign launch_dst = read_head.second ? head_context.second_dst : head_context.dst;
+  assign launch_fields.row = launch_dst + SpadRowW'(read_head.index);
   assign launch_fields.last = read_head.last_row;
-  assign launch_fields.tag  = head_context.tag;
+  assign launch_fields.tag = head_context.tag;
 
   always_ff @(posedge clk) begin
     if (launch_fire) begin
-      launch_op   <= head_context.op;
+      launch_op   <= read_head.second ? head_context.second_op : head_context.op;
       launch_q    <= head_context.q;
       launch_mu   <= head_context.mu;
       launch_k    <= head_context.k;
@@ -330,8 +410,9 @@ module snk_lanes_ctrl
   assign uop.retire_err = ERR_NONE;
   assign uop.busy = reader_active || (rows_inflight != '0) || uop.retire_valid;
 
-  // The job flush needs nothing here: a micro-op always runs to its end
+  // The job flush needs nothing here: a micro-op always runs to its end. Of
+  // the offered micro-op only the fields above are read.
   logic unused_ok;
-  assign unused_ok = ^{uop.flush, read_empty, read_full, out_full, out_count};
+  assign unused_ok = ^{uop.flush, read_empty, read_full, out_full, out_count, offered};
 
 endmodule

@@ -95,32 +95,67 @@ module snk_lanes_chk
 
   // Retire once and in issue order. The retire pulse comes a cycle after the last
   // write, so it is taken first, and every write then belongs to the oldest open
-  // micro-op, lands in its rows and is below its prime.
+  // micro-op, lands in its rows and is below its prime. A tensor micro-op writes
+  // its rows twice, the first pass into dst 0, the second into dst 1 for
+  // LOP_TENSOR0 and dst 0 again for LOP_TENSOR1.
+  int unsigned oldest_writes;
+  issue_t      newest;
+  int unsigned newest_reads;
+
+  function automatic bit is_tensor(input uop_t op);
+    return op.op inside {LOP_TENSOR0, LOP_TENSOR1};
+  endfunction
+
+  function automatic int unsigned write_base(input uop_t op, input bit second);
+    return (second && op.op == LOP_TENSOR0) ? 32'(op.dst[1].row) : 32'(op.dst[0].row);
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       open_ops.delete();
+      oldest_writes = 0;
+      newest_reads  = 0;
     end else begin
-      if (uop_valid && uop_ready) begin
-        open_ops.push_back(uop_issue);
-      end
       if (retire_valid) begin
         a_retire_expected :
         assert (open_ops.size() != 0)
         else $error("lanes: retire with no micro-op open");
         if (open_ops.size() != 0) begin
+          automatic uop_t op = open_ops[0].uop;
           a_retire_order :
           assert (retire_tag == open_ops[0].tag)
           else $error("lanes: retired tag %0d, expected %0d", retire_tag, open_ops[0].tag);
+          a_retire_all_written :
+          assert (oldest_writes == (is_tensor(op) ? 2 : 1) * 32'(op.num_rows))
+          else $error("lanes: retire after %0d writes of %0d rows", oldest_writes, op.num_rows);
           void'(open_ops.pop_front());
         end
+        oldest_writes = 0;
       end
+
+      // The second pass of LOP_TENSOR1 reads what the first wrote, so none of
+      // its reads, from read 2 * num_rows on, may come before the first pass's
+      // last write has been accepted
+      if (rd_req_valid && rd_req_ready) begin
+        a_read_owned :
+        assert (open_ops.size() != 0)
+        else $error("lanes: read with no micro-op open");
+        if (newest.uop.op == LOP_TENSOR1 && newest_reads >= 2 * 32'(newest.uop.num_rows)) begin
+          a_tensor_drained :
+          assert (open_ops.size() == 1 && oldest_writes >= 32'(newest.uop.num_rows))
+          else $error("lanes: second pass read before the first pass was written");
+        end
+        newest_reads++;
+      end
+
       if (wr_req_valid && wr_req_ready) begin
         a_write_owned :
         assert (open_ops.size() != 0)
         else $error("lanes: write with no micro-op open");
         if (open_ops.size() != 0) begin
           automatic uop_t op = open_ops[0].uop;
-          automatic int unsigned first = 32'(op.dst[0].row) + 32'(op.first_row);
+          automatic int unsigned base = write_base(op, oldest_writes >= 32'(op.num_rows));
+          automatic int unsigned first = base + 32'(op.first_row);
           a_write_in_range :
           assert (32'(wr_req_row) >= first && 32'(wr_req_row) < first + 32'(op.num_rows))
           else $error("lanes: write to row %0d outside the micro-op", wr_req_row);
@@ -130,6 +165,13 @@ module snk_lanes_chk
             else $error("lanes: lane %0d written with a word not below q", lane);
           end
         end
+        oldest_writes++;
+      end
+
+      if (uop_valid && uop_ready) begin
+        open_ops.push_back(uop_issue);
+        newest = uop_issue;
+        newest_reads = 0;
       end
     end
   end
