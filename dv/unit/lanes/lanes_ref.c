@@ -152,6 +152,15 @@ uint64_t ref_lane_op(int op, uint64_t a, uint64_t b, uint64_t c, uint64_t k, uin
   }
 }
 
+/* Tensor product of one coefficient: result 0 and 1 of op 10 are a0 b0 and a1 b1, result 0 of
+   op 11 is a0 b1 + a1 b0 */
+uint64_t ref_tensor(int op, int result, uint64_t a0, uint64_t b0, uint64_t a1, uint64_t b1,
+                    uint64_t q) {
+  if (op == 10) return result ? (uint64_t)(((u128)a1 * b1) % q) : (uint64_t)(((u128)a0 * b0) % q);
+  if (op == 11 && result == 0) return (uint64_t)(((u128)a0 * b1 + (u128)a1 * b0) % q);
+  return ~0ull;
+}
+
 /* Base conversion: the host's table and the centred sum computed directly */
 static uint64_t conv_t;
 static uint64_t conv_moduli[MAX_SOURCES];

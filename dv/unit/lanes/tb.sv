@@ -12,6 +12,10 @@ module tb;
   localparam int unsigned Rows = 12 * MaxRows + 16;
   localparam int unsigned RowDataW = LANES * CoeffW;
   localparam int unsigned Timeout = 200000;
+  // Idle read-port cycles allowed before the second pass of LOP_TENSOR1, which
+  // waits for one trip from its last read through the datapath to the write
+  // (31 cycles at the test's read latency of 8)
+  localparam int unsigned TripCycles = 40;
 
   import "DPI-C" function longint unsigned ref_prime(
     input int index,
@@ -39,6 +43,16 @@ module tb;
     input longint unsigned b,
     input longint unsigned c,
     input longint unsigned k,
+    input longint unsigned q
+  );
+
+  import "DPI-C" function longint unsigned ref_tensor(
+    input int op,
+    input int result,
+    input longint unsigned a0,
+    input longint unsigned b0,
+    input longint unsigned a1,
+    input longint unsigned b1,
     input longint unsigned q
   );
 
@@ -85,15 +99,19 @@ module tb;
 
   // Retire and read-port monitors
   int unsigned                errors;
-  logic            [TagW-1:0] retired    [$];
+  logic            [TagW-1:0] retired      [$];
   longint unsigned            cycle;
   longint unsigned            first_read;
   longint unsigned            last_read;
   int unsigned                port_reads;
+  longint unsigned            taken_cycle;
+  longint unsigned            retire_cycle;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    if (rst_n && uop.valid && uop.ready) taken_cycle <= cycle;
     if (rst_n && uop.retire_valid) begin
+      retire_cycle <= cycle;
       retired.push_back(uop.retire_tag);
       if (uop.retire_err != ERR_NONE) begin
         $error("lanes: retire with error %0d", uop.retire_err);
@@ -338,6 +356,269 @@ module tb;
   // The operations that read b
   lane_op_e block_ops[5] = '{LOP_ADD, LOP_SUB, LOP_MUL, LOP_MAC, LOP_SUBMULC};
 
+  // Tensor cases keep their own layout of six limbs a slot: a0, b0, a1, b1,
+  // d0 and d1. The reference applies each micro-op to a copy of the scratchpad,
+  // and the whole scratchpad is compared, so a stray write is caught as well.
+  localparam int unsigned TensorSlotRows = 6 * MaxRows;
+
+  logic [RowDataW-1:0] model_mem[Rows];
+
+  function automatic int unsigned tensor_row(int unsigned slot, int unsigned limb);
+    return 5 + slot * TensorSlotRows + limb * MaxRows;
+  endfunction
+
+  function automatic longint unsigned model_word(int unsigned row, int unsigned lane);
+    return 64'(model_mem[row][lane*CoeffW+:CoeffW]);
+  endfunction
+
+  task automatic tensor_fill(input int unsigned slot);
+    for (int unsigned row = tensor_row(slot, 0); row < tensor_row(slot, 6); row++) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        u_spad.poke(row, lane, random_below(prime));
+      end
+    end
+  endtask
+
+  task automatic model_start();
+    foreach (model_mem[row]) model_mem[row] = u_spad.mem[row];
+  endtask
+
+  // Results of a micro-op from the model as it stood before it, then written.
+  // Operations other than the tensor pair are modelled with Galois element 1 only.
+  task automatic model_apply(input issue_t issue);
+    uop_t op = issue.uop;
+    longint unsigned q = 64'(issue.prime.q);
+    int unsigned first = int'(op.first_row);
+    int unsigned count = int'(op.num_rows);
+    logic [RowDataW-1:0] d0[$];
+    logic [RowDataW-1:0] d1[$];
+    logic [RowDataW-1:0] row_d0;
+    logic [RowDataW-1:0] row_d1;
+
+    if (!(op.op inside {LOP_TENSOR0, LOP_TENSOR1}) && op.galois != GaloisW'(1)) begin
+      $error("lanes: the tensor model takes Galois element 1 only");
+      errors++;
+    end
+    for (int unsigned i = 0; i < count; i++) begin
+      int unsigned row = first + i;
+      int unsigned b_row = int'(op.src[1].row) + (op.src[1].block ? i : row);
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        longint unsigned a0 = model_word(int'(op.src[0].row) + row, lane);
+        longint unsigned b0 = model_word(b_row, lane);
+        longint unsigned a1 = model_word(int'(op.src[2].row) + row, lane);
+        longint unsigned b1 = model_word(int'(op.src[3].row) + row, lane);
+        longint unsigned value[2];
+        if (op.op inside {LOP_TENSOR0, LOP_TENSOR1}) begin
+          value[0] = ref_tensor(int'(op.op), 0, a0, b0, a1, b1, q);
+          value[1] = ref_tensor(int'(op.op), 1, a0, b0, a1, b1, q);
+        end else begin
+          value[0] = ref_lane_op(int'(op.op), a0, b0, a1, 64'(op.imm), q);
+          value[1] = 0;
+        end
+        row_d0[lane*CoeffW+:CoeffW] = value[0][CoeffW-1:0];
+        row_d1[lane*CoeffW+:CoeffW] = value[1][CoeffW-1:0];
+      end
+      d0.push_back(row_d0);
+      d1.push_back(row_d1);
+    end
+    for (int unsigned i = 0; i < count; i++) begin
+      model_mem[int'(op.dst[0].row)+first+i] = d0[i];
+      if (op.op == LOP_TENSOR0) model_mem[int'(op.dst[1].row)+first+i] = d1[i];
+    end
+  endtask
+
+  task automatic model_check(input string name);
+    int unsigned wrong = 0;
+    foreach (model_mem[row]) begin
+      if (u_spad.mem[row] !== model_mem[row]) begin
+        if (errors < 40) begin
+          $display("ERROR: lanes %s: row %0d got %h want %h", name, row, u_spad.mem[row],
+                   model_mem[row]);
+        end
+        errors++;
+        wrong++;
+      end
+    end
+    checked_rows += Rows - wrong;
+  endtask
+
+  function automatic issue_t lane_issue(input lane_op_e op, input int unsigned log_n,
+                                        input int unsigned first, input int unsigned count);
+    issue_t issue = '0;
+    issue.tag = next_tag;
+    next_tag++;
+    issue.prime.q = prime[CoeffW-1:0];
+    issue.prime.mu = ref_mu(prime) [MuW-1:0];
+    issue.uop.unit = UNIT_LANES;
+    issue.uop.op = 4'(op);
+    issue.uop.log_n = LogNW'(log_n);
+    issue.uop.first_row = LimbRowW'(first);
+    issue.uop.num_rows = (LimbRowW + 1)'(count);
+    issue.uop.galois = GaloisW'(1);
+    return issue;
+  endfunction
+
+  function automatic operand_t operand_at(input int unsigned row);
+    operand_t operand = '0;
+    operand.valid = 1'b1;
+    operand.row   = SpadRowW'(row);
+    return operand;
+  endfunction
+
+  // A tensor micro-op on slot's limbs. A square names a0 and a1 again for b0
+  // and b1, and in place writes d0 over a0 and d1 over a1.
+  function automatic issue_t tensor_issue(input lane_op_e op, input int unsigned log_n,
+                                          input int unsigned slot, input int unsigned first,
+                                          input int unsigned count, input bit in_place,
+                                          input bit square, input bit block_b = 1'b0);
+    issue_t issue = lane_issue(op, log_n, first, count);
+    issue.uop.src[0] = operand_at(tensor_row(slot, 0));
+    issue.uop.src[1] = operand_at(tensor_row(slot, square ? 0 : 1));
+    issue.uop.src[2] = operand_at(tensor_row(slot, 2));
+    issue.uop.src[3] = operand_at(tensor_row(slot, square ? 2 : 3));
+    issue.uop.dst[0] = operand_at(tensor_row(slot, in_place ? 0 : 4));
+    issue.uop.src[1].block = block_b;
+    if (op == LOP_TENSOR0) issue.uop.dst[1] = operand_at(tensor_row(slot, in_place ? 2 : 5));
+    return issue;
+  endfunction
+
+  // Rows of a micro-op: a random range, or rows rows from a random first row
+  function automatic void pick_rows(input int unsigned log_n, input int unsigned rows,
+                                    output int unsigned first, output int unsigned count);
+    int unsigned limb_rows = 1 << (log_n - LaneW);
+    if (rows == 0) begin
+      first = $urandom_range(limb_rows - 1);
+      count = $urandom_range(limb_rows - first, 1);
+    end else begin
+      first = $urandom_range(limb_rows - rows);
+      count = rows;
+    end
+  endfunction
+
+  // Micro-ops without a dependency between them, back to back
+  task automatic run_model(input issue_t issues[$], input string name);
+    model_start();
+    foreach (issues[i]) model_apply(issues[i]);
+    retired.delete();
+    foreach (issues[i]) send(issues[i]);
+    wait_retired(issues.size());
+    foreach (issues[i]) begin
+      if (i < retired.size() && retired[i] != issues[i].tag) begin
+        $error("lanes %s: retire %0d has tag %0d, expected %0d", name, i, retired[i],
+               issues[i].tag);
+        errors++;
+      end
+    end
+    model_check(name);
+  endtask
+
+  task automatic run_tensor(input lane_op_e op, input int unsigned log_n, input int unsigned rows,
+                            input bit in_place, input bit square, input string name,
+                            input bit block_b = 1'b0);
+    issue_t issues[$];
+    int unsigned first;
+    int unsigned count;
+    pick_rows(log_n, rows, first, count);
+    tensor_fill(0);
+    issues.push_back(tensor_issue(op, log_n, 0, first, count, in_place, square, block_b));
+    run_model(issues, name);
+  endtask
+
+  function automatic bit has_retired(input logic [TagW-1:0] tag);
+    foreach (retired[i]) if (retired[i] == tag) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Returns at a falling edge, so that a micro-op can be offered at once
+  task automatic wait_tag(input logic [TagW-1:0] tag);
+    int unsigned waited = 0;
+    bit done = has_retired(tag);
+    while (!done && waited < Timeout) begin
+      @(posedge clk);
+      waited++;
+      done = has_retired(tag);
+    end
+    @(negedge clk);
+  endtask
+
+  // The tensor step of a limb as the expander emits it: LOP_TENSOR1 into d1,
+  // LOP_TENSOR0 into d0 and d2, then a multiply-accumulate of d1 by a constant
+  // and a multiply of d2 by a constant. Each micro-op is offered as soon as
+  // the scoreboard would issue it: LOP_TENSOR0 at once unless it overwrites
+  // the inputs, and the others once their producer has retired.
+  task automatic run_tensor_step(input int unsigned log_n, input int unsigned rows,
+                                 input bit in_place, input bit square, input string name);
+    issue_t issues[$];
+    issue_t tensor1;
+    issue_t tensor0;
+    issue_t scale_d1;
+    issue_t scale_d2;
+    int unsigned first;
+    int unsigned count;
+    pick_rows(log_n, rows, first, count);
+    tensor_fill(0);
+    tensor_fill(1);
+    tensor1 = tensor_issue(LOP_TENSOR1, log_n, 0, first, count, 1'b0, square);
+    tensor1.uop.dst[0] = operand_at(tensor_row(1, 2));
+    tensor0 = tensor_issue(LOP_TENSOR0, log_n, 0, first, count, in_place, square);
+    scale_d1 = lane_issue(LOP_MACC, log_n, first, count);
+    scale_d1.uop.src[0] = tensor1.uop.dst[0];
+    scale_d1.uop.src[2] = operand_at(tensor_row(1, 0));
+    scale_d1.uop.dst[0] = operand_at(tensor_row(1, 0));
+    scale_d1.uop.imm = CoeffW'(random_below(prime));
+    scale_d2 = lane_issue(LOP_MULC, log_n, first, count);
+    scale_d2.uop.src[0] = tensor0.uop.dst[1];
+    scale_d2.uop.dst[0] = operand_at(tensor_row(1, 1));
+    scale_d2.uop.imm = CoeffW'(random_below(prime));
+    issues = '{tensor1, tensor0, scale_d1, scale_d2};
+
+    model_start();
+    foreach (issues[i]) model_apply(issues[i]);
+    retired.delete();
+    send(tensor1);
+    if (in_place) wait_tag(tensor1.tag);
+    send(tensor0, 1'b1);
+    wait_tag(tensor1.tag);
+    send(scale_d1, 1'b1);
+    wait_tag(tensor0.tag);
+    send(scale_d2, 1'b1);
+    wait_retired(issues.size());
+    foreach (issues[i]) begin
+      if (i < retired.size() && retired[i] != issues[i].tag) begin
+        $error("lanes %s: retire %0d has tag %0d, expected %0d", name, i, retired[i],
+               issues[i].tag);
+        errors++;
+      end
+    end
+    model_check(name);
+  endtask
+
+  // Cycles of a whole-limb tensor micro-op from the cycle it is taken to its
+  // retire, with a read port at full rate. Its reads must run back to back
+  // apart from one trip through the read path and the datapath before the
+  // second pass of LOP_TENSOR1.
+  task automatic measure_tensor(input lane_op_e op, input int unsigned log_n);
+    issue_t issues[$];
+    int unsigned rows = 1 << (log_n - LaneW);
+    int unsigned reads = (op == LOP_TENSOR1) ? 5 * rows : 4 * rows;
+    longint unsigned cycles;
+    tensor_fill(0);
+    issues.push_back(tensor_issue(op, log_n, 0, 0, rows, 1'b0, 1'b0));
+    port_reads = 0;
+    run_model(issues, $sformatf("tensor%0d rate", int'(op == LOP_TENSOR1)));
+    cycles = retire_cycle - taken_cycle;
+    $display("lanes tensor%0d n%0d: %0d rows, %0d reads in %0d cycles, %0d cycles to retire",
+             int'(op == LOP_TENSOR1), log_n, rows, port_reads, last_read - first_read + 1, cycles);
+    if (port_reads != reads) begin
+      $error("lanes tensor: %0d reads, expected %0d", port_reads, reads);
+      errors++;
+    end
+    if (last_read - first_read + 1 > reads + ((op == LOP_TENSOR1) ? TripCycles : 0)) begin
+      $error("lanes tensor: read port idle while rows remained");
+      errors++;
+    end
+  endtask
+
   initial begin
     int unsigned seed;
     errors = 0;
@@ -361,6 +642,8 @@ module tb;
     u_spad.max_latency = 8;
     measure(LOP_COPY, LARGE_LOG_N, "copy rate");
     measure(LOP_MAC, LARGE_LOG_N, "mac rate");
+    measure_tensor(LOP_TENSOR0, LARGE_LOG_N);
+    measure_tensor(LOP_TENSOR1, LARGE_LOG_N);
 
     // Every operation and Galois element under stalls and random latency
     u_spad.rd_stall_pct = 25;
@@ -426,6 +709,52 @@ module tb;
       end
       run_batch(items, "batch");
     end
+
+    // Tensor micro-ops on random rows, in place, as squares and with a block b0
+    for (int unsigned log_n = MinLogN; log_n <= LARGE_LOG_N; log_n += 2) begin
+      automatic int unsigned limb_rows = 1 << (log_n - LaneW);
+      run_tensor(LOP_TENSOR0, log_n, 0, 1'b0, 1'b0, $sformatf("tensor0 n%0d", log_n));
+      run_tensor(LOP_TENSOR1, log_n, 0, 1'b0, 1'b0, $sformatf("tensor1 n%0d", log_n));
+      run_tensor(LOP_TENSOR0, log_n, limb_rows, 1'b0, 1'b0, $sformatf("tensor0 whole n%0d", log_n));
+      run_tensor(LOP_TENSOR1, log_n, limb_rows, 1'b0, 1'b0, $sformatf("tensor1 whole n%0d", log_n));
+      run_tensor(LOP_TENSOR0, log_n, 0, 1'b1, 1'b0, $sformatf("tensor0 in place n%0d", log_n));
+      run_tensor(LOP_TENSOR0, log_n, 0, 1'b0, 1'b1, $sformatf("tensor0 square n%0d", log_n));
+      run_tensor(LOP_TENSOR1, log_n, 0, 1'b0, 1'b1, $sformatf("tensor1 square n%0d", log_n));
+      run_tensor(LOP_TENSOR0, log_n, limb_rows, 1'b1, 1'b1, $sformatf(
+                 "tensor0 square in place n%0d", log_n));
+      run_tensor(LOP_TENSOR0, log_n, 0, 1'b0, 1'b0, $sformatf("tensor0 block n%0d", log_n), 1'b1);
+      run_tensor(LOP_TENSOR1, log_n, 0, 1'b0, 1'b0, $sformatf("tensor1 block n%0d", log_n), 1'b1);
+      run_tensor_step(log_n, 0, 1'b0, 1'b0, $sformatf("tensor step n%0d", log_n));
+      run_tensor_step(log_n, limb_rows, 1'b1, 1'b0, $sformatf("tensor step in place n%0d", log_n));
+      run_tensor_step(log_n, 0, 1'b1, 1'b1, $sformatf("tensor step square n%0d", log_n));
+    end
+
+    // One and two rows, so that the second pass of LOP_TENSOR1 reads rows whose
+    // writes have only just been accepted
+    for (int unsigned rows = 1; rows <= 2; rows++) begin
+      for (int unsigned round = 0; round < 4; round++) begin
+        run_tensor(LOP_TENSOR1, MinLogN, rows, 1'b0, round[0], $sformatf("tensor1 %0d rows", rows));
+        run_tensor(LOP_TENSOR0, MinLogN, rows, round[1], round[0], $sformatf(
+                   "tensor0 %0d rows", rows));
+      end
+    end
+
+    // Independent tensor micro-ops back to back, and a mostly stalled write port
+    for (int unsigned round = 0; round < 2; round++) begin
+      automatic int unsigned limb_rows = 1 << (MinLogN - LaneW);
+      issue_t issues[$];
+      tensor_fill(0);
+      tensor_fill(1);
+      issues.delete();
+      issues.push_back(tensor_issue(LOP_TENSOR1, MinLogN, round, 0, limb_rows, 1'b0, 1'b0));
+      issues.push_back(tensor_issue(LOP_TENSOR0, MinLogN, 1 - round, 0, limb_rows, round[0], 1'b0));
+      run_model(issues, "tensor batch");
+    end
+    u_spad.wr_stall_pct = 85;
+    run_tensor(LOP_TENSOR1, LARGE_LOG_N, 1 << (LARGE_LOG_N - LaneW), 1'b0, 1'b0,
+               "slow writes tensor1");
+    run_tensor_step(LARGE_LOG_N, 0, 1'b1, 1'b0, "slow writes tensor step");
+    u_spad.wr_stall_pct = 25;
 
     // Whole limbs back to back, each offered in the cycle after the last was
     // taken. Reads stall half the time and writes three quarters of it, so the
