@@ -474,6 +474,9 @@ module snk_ks_rot
           end
         end
 
+        // Held until its micro-op is taken, which ends the block
+        RotD1: state <= RotD1;
+
         default: state <= RotIdle;
       endcase
 
