@@ -19,5 +19,6 @@ rtl/snk_seq_layer_add.sv
 rtl/snk_seq_expand_setup.sv
 rtl/snk_seq_expand.sv
 rtl/chk/snk_expand_chk.sv
+rtl/chk/snk_ks_chk.sv
 rtl/chk/snk_seq_mul_chk.sv
 dv/unit/expand/tb_expand.sv
