@@ -801,6 +801,44 @@ module tb;
       run_batch(items, "after reset", 1'b1);
     end
 
+    // Reset during a LOP_TENSOR1, after 1 to all of the rows of its first pass
+    // have been written, so mostly while its second pass waits for them, then
+    // a LOP_TENSOR0 in the first cycle after the reset
+    for (int unsigned round = 0; round < 4; round++) begin
+      automatic int unsigned limb_rows = 1 << (MinLogN - LaneW);
+      int unsigned writes_before;
+      int unsigned reset_after;
+      issue_t interrupted;
+      issue_t next_issues[$];
+      tensor_fill(0);
+      tensor_fill(1);
+      interrupted = tensor_issue(LOP_TENSOR1, MinLogN, 0, 0, limb_rows, 1'b0, 1'b0);
+      next_issues.delete();
+      next_issues.push_back(tensor_issue(LOP_TENSOR0, MinLogN, 1, 0, limb_rows, round[0], 1'b0));
+      writes_before = u_spad.writes;
+      reset_after   = $urandom_range(limb_rows, 1);
+      send(interrupted);
+      while (u_spad.writes - writes_before < reset_after) @(posedge clk);
+      @(negedge clk);
+      rst_n = 1'b0;
+      @(negedge clk);
+      rst_n = 1'b1;
+      if (uop.busy !== 1'b0) begin
+        $error("lanes: busy not cleared by reset");
+        errors++;
+      end
+      model_start();
+      model_apply(next_issues[0]);
+      retired.delete();
+      send(next_issues[0], 1'b1);
+      wait_retired(1);
+      if (retired.size() != 0 && retired[0] != next_issues[0].tag) begin
+        $error("lanes: retired tag %0d after reset, expected %0d", retired[0], next_issues[0].tag);
+        errors++;
+      end
+      model_check("tensor after reset");
+    end
+
     $display("lanes: %0d rows checked, %0d errors", checked_rows, errors);
     if (errors == 0 && checked_rows > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
