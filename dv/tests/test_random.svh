@@ -304,10 +304,11 @@
     for (int m = 0; m < int'(count); m++) begin
       draw_t draw = none;
       int last = draws.size() - 1;
+      bit chain;
       draw.op = DescOpMul;
       draw.rotations = 2;
       draw.rescale = random.chance(50);
-      bit chain = random.chance(70);
+      chain = random.chance(70);
       draw.after = (m > 0 || (chain && ring_completes)) ? last : -1;
       draw.square = random.chance((m > 0) ? 50 : 30);
       draw.level_b = -1;
