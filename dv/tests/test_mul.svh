@@ -129,8 +129,8 @@
     bit decode[$];
     job_t job;
     int handle;
-    longint unsigned scale_a = 64'h8014_0000_0000 + random.range(0, 32'hffff_ffff);
-    longint unsigned scale_b = 64'h8014_0000_0000 + random.range(0, 32'hffff_ffff);
+    longint unsigned scale_a = 64'h8014_0000_0000 + random.next();
+    longint unsigned scale_b = 64'h8014_0000_0000 + random.next();
 
     watchdog.set_budget(4_000_000, "mul_levels");
     mem.set_latency(random.range(20, 120), random.range(10, 60));
