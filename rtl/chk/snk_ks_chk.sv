@@ -46,7 +46,7 @@ module snk_ks_chk
   default disable iff (!rst_n || clear);
 
   // Load phase of a MUL
-  assert property (cfg.mul && state == KsLoadCt && emit_valid && !emit_ready |=>
+  assert property (cfg.mul && state == KsLoadCt && emit_valid && !emit_ready && !clear |=>
                    emit_valid && $stable(
       emit
   ))

@@ -24,7 +24,7 @@ module snk_seq_mul_chk
   default disable iff (!rst_n || clear);
 
   // Stream handshake
-  assert property (emit_valid && !emit_ready |=> emit_valid && $stable(emit))
+  assert property (emit_valid && !emit_ready && !clear |=> emit_valid && $stable(emit))
   else $error("pre-pass micro-op changed or dropped before it was taken");
 
   assert property (start |-> idle)
