@@ -312,7 +312,6 @@ int exp_uop(int unit, int op, int prime, int log_n, int first_row, int num_rows,
   operand_t dst[2] = {unpack_operand(d0), unpack_operand(d1)};
   int n = 1 << log_n, rows = n / LANES;
   int before = failures;
-  (void)src[3];
       uops_seen++;
   if (getenv("EXP_TRACE"))
     printf("uop %d u%d op%d p%d fr%d nr%d s0 %d/%d s1 %d/%d s2 %d/%d d0 %d/%d d1 %d g%d imm%lld addr %llx\n",
@@ -385,6 +384,35 @@ int exp_uop(int unit, int op, int prime, int log_n, int first_row, int num_rows,
       check_first = first_row;
       check_end = first_row + num_rows;
             static u64 a[MAX_N], b[MAX_N], c[MAX_N], d[MAX_N];
+      if (op == 10 || op == 11) {
+        // Tensor step of a MUL: a0, b0, a1 and b1 in src[0] to src[3], read directly
+        static u64 in[4][MAX_N], d2[MAX_N];
+        int missing = !dst[0].valid || (op == 10 && !dst[1].valid);
+        for (int k = 0; k < 4; k++) missing |= !src[k].valid || src[k].block;
+        if (missing) {
+          FAIL("tensor micro-op %d lacks an operand", uops_seen);
+          check_first = 0;
+          check_end = 1 << 30;
+          break;
+        }
+        if (galois_el != 1) FAIL("tensor micro-op %d with Galois element %d", uops_seen, galois_el);
+        for (int k = 0; k < 4; k++) read_limb(src[k].row, log_n, in[k], q);
+        read_limb(dst[0].row, log_n, d, 0);
+        if (op == 10) read_limb(dst[1].row, log_n, d2, 0);
+        for (int x = first_row * LANES; x < (first_row + num_rows) * LANES; x++) {
+          if (op == 11) {
+            d[x] = addmod(mulmod(in[0][x], in[3][x], q), mulmod(in[2][x], in[1][x], q), q);
+          } else {
+            d[x] = mulmod(in[0][x], in[1][x], q);
+            d2[x] = mulmod(in[2][x], in[3][x], q);
+          }
+        }
+        write_rows(dst[0].row, first_row, num_rows, d);
+        if (op == 10) write_rows(dst[1].row, first_row, num_rows, d2);
+        check_first = 0;
+        check_end = 1 << 30;
+        break;
+      }
       if ((u64)imm >= q && op >= 5 && op <= 8) FAIL("immediate not below its prime");
       read_limb(src[0].row, log_n, limb_buf[0], q);
       automorphism(limb_buf[0], a, log_n, (u64)galois_el, first_row * LANES, (first_row + num_rows) * LANES);
@@ -514,6 +542,8 @@ typedef struct {
   // Output 0 placed out_shift bytes past the input, when over_input is set
   int over_input;
   long long out_shift;
+  // A MUL of A at level and B at level_b, or a square; RELIN marks flipped on an entry or key
+  int mul, level_b, square, mark_entry, mark_key;
 } case_t;
 
 // Image faults the model does not make; each names the status it must end with
@@ -678,7 +708,39 @@ static const case_t large_stream_cases[] = {
     {14, 3, 2, 1, 3, 2, 1, 1, 0, -1, {1, 5}, {0, 0}, 0},
 };
 
-enum { STREAM_BASE = 2000, LARGE_STREAM_BASE = 3000 };
+enum { STREAM_BASE = 2000, LARGE_STREAM_BASE = 3000, MUL_BASE = 4000 };
+
+// Multiplications that run resident or spilled on the testbench builds
+typedef struct {
+  int log_n, top, special, dnum, level, level_b, square, rescale, bad_keydir, mark_entry, mark_key;
+} mul_case_t;
+
+static const mul_case_t mul_cases[] = {
+    // A deeper than B, RESCALE, and a short final digit
+    {12, 3, 2, 2, 3, 2, 0, 1, -1, -1, -1},
+    // B deeper than A at level 1: one digit, so the ring is the four tensor slots
+    {12, 3, 2, 2, 1, 3, 0, 0, -1, -1, -1},
+    // A square with dnum 1 and RESCALE
+    {12, 2, 3, 1, 2, 2, 1, 1, -1, -1, -1},
+    // Level 0 without RESCALE
+    {12, 2, 2, 2, 0, 2, 0, 0, -1, -1, -1},
+    // Two blocks a limb, three digits with a short last one
+    {13, 4, 2, 3, 4, 4, 0, 1, -1, -1, -1},
+    // A square with four blocks a limb
+    {14, 5, 3, 2, 5, 5, 1, 0, -1, -1, -1},
+    // Fourteen Q and four special limbs of 2^14 with RESCALE fit the testbench scratchpad only
+    // spilled, and so does their square
+    {14, 13, 4, 3, 13, 13, 0, 1, -1, -1, -1},
+    {14, 13, 4, 3, 13, 13, 1, 1, -1, -1, -1},
+    // LEVEL, and KEYDIR at the entry and at the key header
+    {12, 2, 2, 2, 0, 1, 0, 1, -1, -1, -1},
+    {12, 2, 2, 2, 2, 2, 0, 0, -1, 0, -1},
+    {12, 2, 2, 2, 2, 2, 0, 0, 0, -1, -1},
+    {12, 2, 2, 2, 2, 2, 1, 1, -1, -1, 0},
+};
+
+int exp_num_mul_cases(void) { return (int)(sizeof mul_cases / sizeof mul_cases[0]); }
+int exp_mul_case(int i) { return MUL_BASE + i; }
 
 int exp_num_stream_cases(int large) {
   return large ? (int)(sizeof large_stream_cases / sizeof large_stream_cases[0])
@@ -780,8 +842,26 @@ static u64 ws_bytes(void) {
 void exp_setup(int case_id, int seed, svBitVecVal *desc) {
   static case_t drawn;
   const case_t *c;
-  int streamed = case_id >= STREAM_BASE;
-  if (case_id >= LARGE_STREAM_BASE) {
+  int streamed = case_id >= STREAM_BASE && case_id < MUL_BASE;
+  if (case_id >= MUL_BASE) {
+    const mul_case_t *m = &mul_cases[case_id - MUL_BASE];
+    memset(&drawn, 0, sizeof drawn);
+    drawn.log_n = m->log_n;
+    drawn.top = m->top;
+    drawn.special = m->special;
+    drawn.dnum = m->dnum;
+    drawn.level = m->level;
+    drawn.rotations = 1;
+    drawn.outputs = 1;
+    drawn.rescale = m->rescale;
+    drawn.bad_keydir = m->bad_keydir;
+    drawn.mul = 1;
+    drawn.level_b = m->level_b;
+    drawn.square = m->square;
+    drawn.mark_entry = m->mark_entry;
+    drawn.mark_key = m->mark_key;
+    c = &drawn;
+  } else if (case_id >= LARGE_STREAM_BASE) {
     c = &large_stream_cases[case_id - LARGE_STREAM_BASE];
   } else if (streamed) {
     c = &stream_cases[case_id - STREAM_BASE];
@@ -798,7 +878,7 @@ void exp_setup(int case_id, int seed, svBitVecVal *desc) {
   model = snk_model_new(seed * 16 + case_id);
   case_conv = c->height != 0;
   case_patch = c->patch;
-  snk_model_set(model, "op", case_conv ? 1 : 2);
+  snk_model_set(model, "op", c->mul ? 3 : case_conv ? 1 : 2);
   if (case_conv) {
     snk_model_set(model, "height", c->height);
     snk_model_set(model, "width", c->width);
@@ -815,7 +895,12 @@ void exp_setup(int case_id, int seed, svBitVecVal *desc) {
   snk_model_set(model, "special", c->special);
   snk_model_set(model, "dnum", c->dnum);
   snk_model_set(model, "level", c->level);
-  if (!case_conv) {
+  if (c->mul) {
+    snk_model_set(model, "level_b", c->level_b);
+    snk_model_set(model, "square", c->square);
+    snk_model_set(model, "mark_entry", c->mark_entry);
+    snk_model_set(model, "mark_key", c->mark_key);
+  } else if (!case_conv) {
     snk_model_set(model, "rotations", c->rotations);
     snk_model_set(model, "outputs", c->outputs);
   }
@@ -824,13 +909,13 @@ void exp_setup(int case_id, int seed, svBitVecVal *desc) {
   snk_model_set(model, "lanes", LANES);
   snk_model_set(model, "banks", BANKS);
   snk_model_set(model, "bank_rows", BANK_ROWS);
-  if (streamed) {
+  if (streamed || c->mul) {
     snk_model_set(model, "show_plan", 1);
     if (c->over_input) snk_model_set(model, "out_shift", c->out_shift);
   }
   snk_model_set(model, "unit_weights", c->unit_weights);
   snk_model_set(model, "bad_keydir", c->bad_keydir);
-  for (int r = 0; r < c->rotations && !case_conv; r++) {
+  for (int r = 0; r < c->rotations && !case_conv && !c->mul; r++) {
     char name[16];
     snprintf(name, sizeof name, "rot%d", r);
     snk_model_set(model, name, c->rot[r]);
@@ -867,6 +952,13 @@ void exp_setup(int case_id, int seed, svBitVecVal *desc) {
            "kernel %d, stride %d, depthwise %d, expecting status %d\n",
            case_id, c->log_n, c->top, c->special, c->dnum, c->level, c->height, c->width, c->channels_in,
            c->channels_out, c->gap, c->kernel, c->stride, c->depthwise, expect_status);
+    return;
+  }
+  if (c->mul) {
+    printf("expand_model: case %d, log N %d, top %d, k %d, dnum %d, MUL of levels %d and %d%s, rescale %d, "
+           "expecting status %d\n",
+           case_id, c->log_n, c->top, c->special, c->dnum, c->level, c->level_b, c->square ? " (square)" : "",
+           c->rescale, expect_status);
     return;
   }
       printf("expand_model: case %d, log N %d, top %d, k %d, dnum %d, level %d, %d rotations, %d outputs, "

@@ -63,6 +63,8 @@ module tb_expand #(
   import "DPI-C" function int exp_failures();
   import "DPI-C" function int exp_num_cases();
   import "DPI-C" function int exp_accuracy_case();
+  import "DPI-C" function int exp_num_mul_cases();
+  import "DPI-C" function int exp_mul_case(input int i);
   import "DPI-C" function int exp_num_stream_cases(input int larger);
   import "DPI-C" function int exp_stream_case(
     input int larger,
@@ -417,6 +419,27 @@ module tb_expand #(
     error_beat = 0;
     abort_after_error = 0;
     run_case(0, 0);
+
+    run_mul_cases();
+  endtask
+
+  // Multiplications with a free stream, then with a slow one, then an abort and a reset
+  // in mid-product, each followed by a clean job
+  task automatic run_mul_cases();
+    for (int pass = 0; pass < 2; pass++) begin
+      ready_percent = (pass == 0) ? 100 : 30;
+      for (int c = 0; c < exp_num_mul_cases(); c++) begin
+        run_case(exp_mul_case(c), 0);
+      end
+    end
+    ready_percent = 70;
+    abort_after = 60;
+    run_case(exp_mul_case(0), int'(ERR_ABORT));
+    abort_after = 0;
+    run_case(exp_mul_case(2), 0);
+    reset_after = 150;
+    run_case(exp_mul_case(4), 0);
+    run_case(exp_mul_case(4), 0);
   endtask
 
   initial begin
@@ -476,6 +499,8 @@ module tb_expand #(
       reset_after = 300;
       run_case(exp_stream_case(larger, 0), 0);
       run_case(exp_stream_case(larger, 0), 0);
+    end else if ($test$plusargs("mul")) begin
+      run_mul_cases();
     end else begin
       run_all_cases();
     end
