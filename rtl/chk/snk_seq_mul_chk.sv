@@ -23,8 +23,9 @@ module snk_seq_mul_chk
   endclocking
   default disable iff (!rst_n || clear);
 
-  // Stream handshake
-  assert property (emit_valid && !emit_ready |=> emit_valid && $stable(emit))
+  // Stream handshake. The disable takes the current value of clear, which has
+  // fallen again by the cycle after a flush, so the antecedent samples it too.
+  assert property (emit_valid && !emit_ready && !clear |=> clear || (emit_valid && $stable(emit)))
   else $error("pre-pass micro-op changed or dropped before it was taken");
 
   assert property (start |-> idle)
