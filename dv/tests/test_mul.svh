@@ -363,9 +363,9 @@
 
     if (full) begin
       require_log_n(16);
-      tops = '{1, 2};
-      specials = '{1, 3};
-      dnums = '{1, 1};
+      tops = '{1, 1};
+      specials = '{1, 2};
+      dnums = '{1, 2};
     end else begin
       tops = '{7, 11};
       specials = '{4, 6};
