@@ -435,7 +435,8 @@
     run_mul_jobs("test_mul_all_limbs", jobs, decode, 28_000_000);
   endtask
 
-  // A layer and then a square of its output in the same ring
+  // A 1x1 layer on one 32x32 channel, which needs few rotations, and then a square of its
+  // output in the same ring
   task automatic test_mul_conv_square();
     job_t jobs[$];
     bit decode[$];
@@ -446,7 +447,7 @@
     watchdog.set_budget(6_000_000, "mul_conv_square");
     stream_memory();
     layer = new_case(seed_value * 29 + 1);
-    setup_conv(layer, 12, 3, 2, 2, 4, 4, 4, 4, 1, 1, 1, 0);
+    setup_conv(layer, 12, 3, 2, 2, 32, 32, 1, 1, 1, 1, 1, 0);
     case_set(layer, "tag", 32'h3f00_0001);
     if (!load_case(layer, CaseBase, job)) return;
     jobs.push_back(job);
