@@ -94,7 +94,14 @@
   task automatic test_mul();
     job_t jobs[$];
     bit decode[$];
+    int unsigned job_count = 6;
 
+    // The Verilator rows take the first three jobs alone (+MUL_JOBS=3), to stay short
+    void'($value$plusargs("MUL_JOBS=%d", job_count));
+    if (job_count < 1 || job_count > 6) begin
+      fail("test_mul", $sformatf("MUL_JOBS must be 1 to 6, not %0d", job_count));
+      return;
+    end
     watchdog.set_budget(4_000_000, "mul");
     mem.set_latency(random.range(20, 120), random.range(10, 60));
     mem.set_stalls(random.range(0, 30), random.range(0, 30), random.range(0, 30), random.range(0, 30),
@@ -118,6 +125,11 @@
         fail("test_mul", $sformatf("the model does not place the output over %s", i ? "B" : "A"));
       jobs.push_back(job);
       decode.push_back(1);
+    end
+    while (jobs.size() > job_count) begin
+      snk_model_free(jobs[jobs.size() - 1].handle);
+      void'(jobs.pop_back());
+      void'(decode.pop_back());
     end
     run_mul_jobs("test_mul", jobs, decode, 1_500_000);
   endtask
