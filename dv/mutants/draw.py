@@ -43,6 +43,7 @@ UNIT_TESTS = [
     ("snk_ks_stream", "unit-expand-stream"),
     ("snk_ks", "unit-expand"),
     ("snk_rescale", "unit-expand"),
+    ("snk_seq_mul", "top-red-mul_capacity"),
     ("snk_seq", "unit-seq"),
     ("snk_modmul", "unit-modmul"),
     ("snk_ntt", "unit-ntt-l8"),

@@ -5,7 +5,7 @@ BUILD ?= build
 
 # Catching tests of the units whose own tests pass, where a unit's mutants join, and the
 # streamed top-level row that catches a fault no unit test can see (M61)
-MUTANT_TESTS ?= ^(unit-(expand|expand-stream|plan|seq|modmul|ntt-l8|lanes|bconv|spad|dma|cmd|pwr)|top-red-stream_unkeyed)$$
+MUTANT_TESTS ?= ^(unit-(expand|expand-stream|plan|seq|modmul|ntt-l8|lanes|bconv|spad|dma|cmd|pwr)|top-red-stream_unkeyed|top-red-mul_capacity)$$
 MUTANT_JOBS ?= 4
 
 .PHONY: mutants mutants-proofs
