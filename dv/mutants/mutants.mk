@@ -4,7 +4,7 @@ PYTHON ?= python3
 BUILD ?= build
 
 # Catching tests of the units whose own tests pass, where a unit's mutants join, and the
-# streamed top-level row that catches a fault no unit test can see (M61)
+# top-level rows that catch faults no unit test can see (M61, and the streamed MUL rows)
 MUTANT_TESTS ?= ^(unit-(expand|expand-stream|plan|seq|modmul|ntt-l8|lanes|bconv|spad|dma|cmd|pwr)|top-red-stream_unkeyed|top-red-mul_capacity)$$
 MUTANT_JOBS ?= 4
 
