@@ -1096,8 +1096,11 @@ the write-before-read order of the crossbar then makes safe (section
 "Scratchpad"). LOP_TENSOR1 is emitted first, so LOP_TENSOR0 may write d0
 over a0 and d2 over a1 in place, a row at a time as an accumulator is
 written. No result of the step overwrites an input that a later micro-op of
-the step reads. A square names a0 and a1 again for b0 and b1. Both micro-ops
-use Galois element 1, and the lanes read all four operands directly.
+the step reads. A square names a0 and a1 again for b0 and b1 and runs the same
+passes, so its d1 is formed as a0*a1 + a1*a0. Both micro-ops use Galois
+element 1, and the lanes read all four operands directly. When LOP_TENSOR0
+works in place it writes regions that LOP_TENSOR1 reads, so the scoreboard
+issues it only after LOP_TENSOR1 retires.
 
 Resident and spilled
 ~~~~~~~~~~~~~~~~~~~~
@@ -1118,7 +1121,10 @@ j waits only for the tensor steps up to j, because the scoreboard counts a
 region's writers as micro-ops enter. The NTT unit therefore starts after the
 first limb's loads and not after all of them. The loads of limb j + 1 wait
 for the lanes to retire the tensor step of limb j, which reuses the ring
-slots, and that takes two passes of N/LANES rows, short against four loads.
+slots. With R = N/LANES rows a limb, LOP_TENSOR0 takes about 4R + 31 cycles
+and LOP_TENSOR1 about 5R + 62, because each pass reads two or three rows for
+every row it writes (1,055 and 1,342 cycles at 2^14 on 64 lanes, in the
+lanes' unit test). That is short against the four loads of 4.5R beats each.
 
 The limb loop then runs the call's one term. The term is keyed with Galois
 element 1, so every limb streams the relinearization key's 2D blocks through
