@@ -1124,7 +1124,8 @@ for the lanes to retire the tensor step of limb j, which reuses the ring
 slots. With R = N/LANES rows a limb, LOP_TENSOR0 takes about 4R + 31 cycles
 and LOP_TENSOR1 about 5R + 62, because each pass reads two or three rows for
 every row it writes (1,055 and 1,342 cycles at 2^14 on 64 lanes, in the
-lanes' unit test). At 64 lanes that is short against the four loads of 4.5R beats each.
+lanes' unit test). At 64 lanes that is short against the four loads of 4.5R
+beats each.
 
 The limb loop then runs the call's one term. The term is keyed with Galois
 element 1, so every limb streams the relinearization key's 2D blocks through
