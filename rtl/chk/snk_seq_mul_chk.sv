@@ -51,6 +51,12 @@ module snk_seq_mul_chk
                    uop.dst[1].row == uop.src[2].row && uop.dst[1].region == uop.src[2].region)
   else $error("LOP_TENSOR0 not in place over a0 and a1");
 
+  // b0 and b1 die at LOP_TENSOR0, while a square's a0 and a1 live on as d0 and d2
+  assert property (emit_valid && uop.unit == UNIT_LANES && uop.op == LOP_TENSOR0 |->
+                   uop.src[1].last_read == (uop.src[1].region != uop.src[0].region) &&
+                   uop.src[3].last_read == (uop.src[3].region != uop.src[2].region))
+  else $error("LOP_TENSOR0 without the last read of b0 and b1, or with one of a square's a0 and a1");
+
   assert property (emit_valid && uop.unit == UNIT_DMA_WR |-> uop.dst[0].valid &&
                    uop.dst[0].region == RegWsMul && uop.src[0].last_read)
   else $error("pre-pass store without the tensor object's region or its last read");
