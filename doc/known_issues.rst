@@ -73,6 +73,18 @@ Targets
        off 81.3%, no bank awake without live data beyond its wake window).
        The layer with one keyed call reads on 82.2% of its cycles (``make
        stream-conv``). These targets run outside CI.
+   * - MUL at N = 2^14 on 12 limbs, 4 special, dnum 3, with RESCALE
+     - at most 500,000 cycles from the doorbell to the completion record (an
+       aim of the microarchitecture document, not a requirement)
+     - Met, with little margin: 494,388 cycles in ``make test``, row
+       top-mul_perf (493,092 in the record), 104 transforms. The NTT enable
+       is off on 10.7% of the cycles and the converter's on 85.8%, and the
+       counters give 288 dead bank-cycles in the wake windows (none by the
+       probes). These figures have no target.
+   * - Accuracy of one MUL with RESCALE at N = 2^14, scale 2^36, dnum 4
+     - 2^-20 mean, 2^-16 maximum against a NumPy float64 product (an aim)
+     - Met: 2^-24.41 mean and 2^-21.84 maximum in ``make test``, row
+       top-mul_accuracy, checked by ``dv/model/mul_accuracy.py``.
    * - Core clock, 450 MHz on ASAP7
      - no negative slack
      - Met by the synthesis estimate of every unit on commit d93cdf8 and of
