@@ -479,9 +479,10 @@ micro-op through the scoreboard, and found them to hold.
        as c1 would, and d1 has a pool of its own. All are counted by the
        Capacity rule. A MUL that does not fit resident or spilled runs
        streamed, with d0, d2 and d1 in the workspace.
-     - MUL bit-exact at 2^14 resident (top-mul_perf), at 2^12 with 32 limbs
-       streamed on the reduced build, and at 2^16 with 32 limbs on the full
-       build (make mul-2p16).
+     - MUL bit-exact at 2^14 resident (top-mul_perf, top-mul_accuracy), at
+       2^12 with 32 limbs streamed on the reduced build
+       (top-red-mul_all_limbs), and at 2^16 with 32 limbs on the full build
+       (``make stream-mul``, outside CI).
    * - DR-33
      - MUL: the Capacity rule called a call keyed only when a Galois element
        differs from 1, and relinearization uses the identity, so a MUL that
@@ -490,8 +491,9 @@ micro-op through the scoreboard, and found them to hold.
      - The call of a MUL is keyed because its term has a key. Its directory
        entry and key header carry the RELIN mark, and a ROTSUM or CONV that
        names a marked entry or key ends with KEYDIR.
-     - A MUL that fits only spilled completes, and the KEYDIR rows for a
-       missing mark and for a marked key in a ROTSUM (top-red-mul).
+     - A MUL that fits only spilled completes (top-mul_capacity,
+       top-red-mul_capacity), and the KEYDIR cases for a missing mark and
+       for a marked key in a ROTSUM (top-mul_errors, top-red-mul_errors).
    * - DR-34
      - MUL: a micro-op has at most two destinations, but the tensor step
        writes three values. A naive split writes d1 over an input that the
@@ -500,8 +502,9 @@ micro-op through the scoreboard, and found them to hold.
      - The step is two lane micro-ops, LOP_TENSOR1 first (d1 into its own
        pool) and LOP_TENSOR0 second, which alone may write in place. A square
        names the same operands for both inputs.
-     - MUL and square bit-exact on both builds (top-mul, top-red-mul) and
-       the lanes' unit test.
+     - MUL and square bit-exact on both builds (top-mul, top-red-mul), the
+       lanes' unit test with the tensor micro-ops in place and as squares
+       (unit-lanes), and the proof lanes_tensor_progress.
    * - DR-35
      - MUL with inputs at levels 3 and 5: each input's c1 starts after its
        own l+1 limbs, so loading B at the job's level reads B's c0 limb 4 as
@@ -509,7 +512,7 @@ micro-op through the scoreboard, and found them to hold.
      - medium
      - Each input is addressed by the level in its own header.
      - MUL with inputs at different levels, both ways, bit-exact
-       (top-mul, top-red-mul).
+       (top-mul_levels, top-red-mul_levels).
    * - DR-36
      - A streamed MUL at 2^12 with 32 limbs on the reduced build. The
        tensor object was described as a ciphertext that the call takes as
@@ -521,7 +524,8 @@ micro-op through the scoreboard, and found them to hold.
      - The interface document gives the address of every limb of d0, d2 and
        d1 after the call's own limbs, with no header.
      - A streamed MUL with a workspace of exactly its need and one unit less
-       (top-red-mul).
+       (top-mul_capacity, top-red-mul_capacity), and the 32-limb MUL with
+       exactly the 3,981,312 bytes of the example (top-red-mul_all_limbs).
    * - DR-37
      - A MUL at 2^14 with dnum 1 (F = 2, a ring of four slots in two sets).
        The tensor loads were said to use the first four slots of the ring,
@@ -532,7 +536,9 @@ micro-op through the scoreboard, and found them to hold.
      - medium
      - The tensor loads use the first two entries of both sets and name the
        regions that the key loads into those entries name.
-     - A MUL with dnum 1 and one at level 0 (top-red-mul).
+     - MUL at level 0, where D = 1 and the ring is four slots in two sets,
+       resident on both builds (top-mul_levels, top-red-mul_levels), and the
+       expander's unit test with dnum 1 (unit-expand).
    * - DR-38
      - The directory entry's flags were said to be 0 in their other bits in
        one place and ignored in another, and the key header's byte 7 had no
@@ -541,7 +547,8 @@ micro-op through the scoreboard, and found them to hold.
      - Bit 0 of each is RELIN and the other bits are ignored. The interface
        document notes that a rotation key with bit 0 of byte 7 set now stops
        a ROTSUM or CONV with KEYDIR.
-     - The KEYDIR rows of top-red-mul.
+     - The KEYDIR cases and the flag bits without a meaning
+       (top-mul_errors, top-red-mul_errors).
    * - DR-39
      - A streamed MUL whose B overlaps the workspace: the pre-pass stores d0
        over B's limbs before it reads them. The document only said that the
@@ -560,4 +567,6 @@ micro-op through the scoreboard, and found them to hold.
      - B's header is read only if A's passes DESC, LEVEL is judged after
        both, the key address is not checked, and the streamed MUL's
        capacity check uses W + 3n.
-     - A read error on B (top-red-mul) and the workspace rows of DR-36.
+     - A read error on B's c1 and one on B's header ahead of LEVEL
+       (top-mul_rd_error, top-red-mul_rd_error), the DESC and LEVEL cases of
+       top-mul_errors, and the workspace rows of DR-36.
