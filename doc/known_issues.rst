@@ -187,6 +187,31 @@ Weaknesses
   program order, so it cannot see two regions that share rows at the same
   time. Mutant M61 (a second temporary slot in a streamed rescale) passed it
   and was killed only by the top-level row top-red-stream_unkeyed.
+* The MUL aim at N = 2^14 is met with 5,612 cycles to spare (494,388 of
+  500,000, top-mul_perf), so a slower memory or a later change to the
+  transforms can miss it. The run is bound by the NTT unit, whose enable is
+  off on only 10.7% of its cycles.
+* The lanes' tensor proof (lanes_tensor_progress) is bounded to 48 cycles,
+  so its retire bound of 44 holds only for the first micro-ops after reset,
+  and it issues tensor micro-ops alone. Mixes of tensor and other micro-ops
+  are checked in simulation only (unit-lanes and the MUL rows).
+* A square runs the same two tensor passes as a product, so its d1 takes
+  four products where three would do. The lanes' time is small against the
+  loads, so the aim is not affected.
+* The streamed MUL's pre-pass stores its three pools under one workspace
+  region, so each store of the tensor object waits for the one before it to
+  retire. A 12-limb pre-pass at 2^12 emits its micro-ops in about 27,800 of
+  its job's 1.10 M cycles.
+* The random test's fault seeds draw no MUL job, so no drawn fault lands on
+  a MUL. The directed rows cover the abort, the read errors, the KEYDIR
+  cases and a reset of a MUL.
+* The engine does not check whether an object of a job lies over its
+  workspace. The interface document states that the outputs are then
+  undefined, and no test places objects there.
+* The reference model's decryption of a product before its rescale
+  (three limbs) repeats the two-limb decryption's loop, and the rotation
+  loop's states for [P]·c0 and [P]·d1 differ only in their operand. Each
+  could be one piece of code, which would be a change with its own tests.
 * The streamed key switch's micro-op builder repeats parts of the resident
   one's (the multiply, transform and store steps of a limb end, for
   example), written out again for its own operands. A shared function would
