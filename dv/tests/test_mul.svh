@@ -414,6 +414,44 @@
         snk_model_free(handle);
       end
     end
+    if (!full) mul_streamed_shapes();
+  endtask
+
+  // Streamed MULs on the fewest limbs, each with exactly its workspace: a square, A below B and
+  // B below A, all with RESCALE on two limbs, and one without RESCALE on one limb. One digit of
+  // 25 limbs puts 25 slots of c1 in coefficient form into the spilled placement, and k = 13 or
+  // 18 fills the resident one, so neither fits in 64 slots.
+  task automatic mul_streamed_shapes();
+    job_t jobs[$];
+    job_t job;
+    int handle;
+    int unsigned specials[4] = '{13, 13, 13, 18};
+    int levels[4] = '{1, 1, 2, 0};
+    int levels_b[4] = '{-1, 2, 1, 0};
+    bit squares[4] = '{1, 0, 0, 0};
+    bit rescales[4] = '{1, 1, 1, 0};
+
+    watchdog.set_budget(8_000_000, "mul_capacity shapes");
+    foreach (specials[i]) begin
+      string what = $sformatf("streamed %s", mul_text(24, specials[i], 1, levels[i], levels_b[i], squares[i],
+                                                      rescales[i]));
+      handle = new_case(seed_value * 19 + 4 + i);
+      setup_mul(handle, 12, 24, specials[i], 1, levels[i], levels_b[i], squares[i], rescales[i]);
+      case_set(handle, "ws_size", -2);
+      case_set(handle, "tag", 32'h3d00_0021 + i);
+      if (!load_case(handle, CaseBase + (4 + i) * CaseSpacing, job)) return;
+      expect_placement(job, what, 1);
+      if (snk_model_expect_status(handle) != constant("ERR_NONE"))
+        fail("tb", $sformatf("%s: the model expects status %0d, not NONE", what, snk_model_expect_status(handle)));
+      jobs.delete();
+      poison_outputs(job);
+      post_job(job);
+      jobs.push_back(job);
+      doorbell();
+      finish_jobs(jobs, 3_000_000);
+      if (completed(job) && product_decodes(job)) check_decoded(job, "test_mul_capacity", MulLooseBound);
+      snk_model_free(handle);
+    end
   endtask
 
   // 32 limbs at N = 2^12 (k = 12, dnum 3, RESCALE): resident on the full build, streamed on the
@@ -567,6 +605,76 @@
     finish_jobs(rest, 1_000_000);
     if (completed(jobs[1])) check_decoded(jobs[1], "test_mul_abort", MulLooseBound);
     foreach (jobs[i]) snk_model_free(jobs[i].handle);
+    if (RandomSpadSlots < 128) mul_prepass_abort();
+  endtask
+
+  // Abort a streamed MUL while its pre-pass stores the tensor product, before any read of the
+  // relinearization key, then run the same job again bit-exact. The build must stream the call
+  // at N = 2^12, so only the reduced build takes this case.
+  task automatic mul_prepass_abort();
+    record_t record;
+    job_t job;
+    job_t rest[$];
+    int handle;
+    longint unsigned key;
+    longint unsigned key_bytes;
+    longint unsigned tensor;
+    longint unsigned tensor_end;
+    int unsigned stores = 0;
+    int unsigned wanted_stores = random.range(1, 8);
+    bit key_read = 0;
+
+    watchdog.set_budget(4_000_000, "mul_abort pre-pass");
+    handle = new_case(seed_value * 31 + 3);
+    setup_mul(handle, 12, 24, 13, 1, 1, -1, 0, 1);
+    case_set(handle, "ws_size", -2);
+    case_set(handle, "tag", 32'h3a50_0003);
+    if (!load_case(handle, CaseBase + 2 * CaseSpacing, job)) return;
+    expect_placement(job, "MUL aborted in its pre-pass", 1);
+    key = relin_key(job, key_bytes);
+
+    // With exactly its workspace the tensor product takes the last 3n limbs (n = 2)
+    tensor_end = snk_model_addr(handle, "ws") + workspace_size(job);
+    tensor = tensor_end - 3 * 2 * (longint'(1) << 12) * 9 / 2;
+    note("test_mul_abort", $sformatf("tensor product at %h to %h, relinearization key at %h", tensor, tensor_end,
+                                     key));
+    poison_outputs(job);
+    post_job(job);
+    doorbell();
+
+    // A few store bursts into the tensor product, watching for key reads
+    for (int waited = 0; stores < wanted_stores; waited++) begin
+      if (waited == 2_000_000) begin
+        fail("test_mul_abort", "the pre-pass never stored the tensor product");
+        diagnose("test_mul_abort");
+        break;
+      end
+      @(posedge clk_free);
+      if (m_axi_arvalid === 1'b1 && m_axi_arready === 1'b1 && m_axi_araddr >= key + 64 &&
+          m_axi_araddr < key + key_bytes)
+        key_read = 1;
+      if (m_axi_awvalid === 1'b1 && m_axi_awready === 1'b1 && m_axi_awaddr >= tensor && m_axi_awaddr < tensor_end)
+        stores++;
+    end
+    if (key_read)
+      fail("test_mul_abort", "a key read came before the pre-pass stores, so the abort misses the pre-pass");
+    note("test_mul_abort", $sformatf("abort after %0d tensor stores, with %0d reads and %0d writes outstanding", stores,
+                                     mem.reads_outstanding, mem.writes_outstanding));
+    host.write_reg("CTRL", constant_field("CTRL.ENABLE") | constant_field("CTRL.ABORT"));
+    expect_record(job.tag, constant("ERR_ABORT"), 20_000, record);
+    expect_quiet("test_mul_abort");
+    wait_status("STATUS.HALTED", 1, 2000);
+    expect_halted(constant("ERR_ABORT"));
+    service_irq(host.field_value("IRQ.DONE", 1) | host.field_value("IRQ.ERROR", 1));
+    clear_error();
+
+    poison_outputs(job);
+    post_job(job);
+    rest.push_back(job);
+    doorbell();
+    finish_jobs(rest, 3_000_000);
+    if (completed(job)) check_decoded(job, "test_mul_abort", MulLooseBound);
+    snk_model_free(handle);
   endtask
 
   // Runs a job with one failing read beat and expects AXI_RD with nothing in flight and no header
