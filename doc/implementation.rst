@@ -88,20 +88,36 @@ and the NTT unit) shows a miss of several nanoseconds there that is not a
 logic depth. CPU time and peak memory are those of synthesis alone, as its log
 gives them, with two threads on the shared build machine.
 
-The rows of snk_seq, snk_dma, snk_ntt, snk_lanes, snk_auto and snk_bconv were
-synthesized from the RTL of commit d93cdf8, which adds the streamed placement,
-by the targets of ``make synth`` on two cores of the shared build machine that
-test runs and other builds shared. The streamed placement widens every operand
-of a micro-op by a block bit and a region bit, so every unit that takes
-micro-ops was built again. The lanes and the converter were timed on their
-netlists of commit 56967b8 and the mover on that of commit 1eb1b74.
-Synthesis at commit d93cdf8, whose changes lie in the sequencer, gave the
-same netlists byte for byte, and for the automorphism unit the one that was
-timed. The other rows come from commit 7202818, the RTL
-of the last release, with that commit's constraints and scripts, where the
-targets ran two at a time and took 52 minutes of wall time in all. At commit
-d93cdf8 snk_cmd and snk_pwr still synthesize to the cells and estimates of
-their rows. The scratchpad parts were not synthesized again.
+The rows of snk_cmd, snk_seq and snk_lanes were synthesized from commit
+25b80d9, which adds the MUL job, by their own targets
+(``$(BUILD)/syn/full/<unit>/timing.txt``) on two to four cores of the shared
+build machine, beside test runs and the layouts of the same commit. The MUL
+job changes the RTL of the command unit's descriptor check, of the expander
+and of the lanes' control. It also adds a lane operation, a descriptor opcode
+and key flags to the common package, which every unit reads, and a pool and
+two regions to the expander's package. We therefore synthesized the other
+units of the full build at commit 25b80d9 and at commit b11432d, the last
+before the MUL job. snk_dma, snk_ntt, snk_auto, snk_pwr, snk_spad_bank,
+snk_spad_port and snk_spad_arb gave the same netlists byte for byte at both
+commits, so they keep their rows. The converter and the crossbar part were not
+synthesized again at full size, to leave the build machine's cores and memory
+to the layouts and the gate-level runs. Their RTL did not change, and in the
+reduced build the converter and the whole scratchpad gave the same netlists at
+both commits, so they keep their rows too.
+
+The rows of snk_dma, snk_ntt, snk_auto and snk_bconv were synthesized from
+the RTL of commit d93cdf8, which adds the streamed placement, by the targets
+of ``make synth`` on two cores of the shared build machine that test runs and
+other builds shared. The streamed placement widens every operand of a
+micro-op by a block bit and a region bit, so every unit that takes micro-ops
+was built again. The converter was timed on its netlist of commit 56967b8 and
+the mover on that of commit 1eb1b74. Synthesis at commit d93cdf8, whose
+changes lie in the sequencer, gave the same netlists byte for byte, and for
+the automorphism unit the one that was timed. The other rows come from commit
+7202818, the RTL of the last release, with that commit's constraints and
+scripts, where the targets ran two at a time and took 52 minutes of wall time
+in all. At commit d93cdf8 snk_pwr still synthesizes to the cells and estimate
+of its row. The scratchpad parts were not synthesized again then.
 
 The crossbar part's timing step reads the netlist and both of the bank's
 timing models. It ran twice on the netlist of commit 7202818, with the same
@@ -125,27 +141,27 @@ has 18,854 port bits.
      - CPU time (s)
      - Peak memory (MB)
    * - snk_cmd
-     - 7202818
-     - 40,980
+     - 25b80d9
+     - 41,019
      - 0
-     - 24
-     - 229.7
+     - 18
+     - 181.1
      - -34.7
-     - 758.3
+     - 648.5
      - -33.6
-     - 9.4
-     - 285
+     - 12.9
+     - 279
    * - snk_seq
-     - d93cdf8
-     - 381,621
+     - 25b80d9
+     - 409,329
      - 16
-     - 36
-     - 120.3
+     - 5
+     - 124.2
      - -80.0
-     - 841.0
+     - 821.5
      - -80.0
-     - 256
-     - 2,065
+     - 238
+     - 2,376
    * - snk_dma
      - d93cdf8
      - 148,810
@@ -213,16 +229,16 @@ has 18,854 port bits.
      - 334
      - 3,381
    * - snk_lanes
-     - d93cdf8
-     - 591,700
+     - 25b80d9
+     - 595,290
      - 168
-     - 11
-     - -2,833.2
-     - -20.4
-     - 146.7
+     - 10
+     - -2,817.3
+     - -27.0
+     - 154.6
      - -39.6
-     - 317
-     - 2,984
+     - 301
+     - 3,095
    * - snk_auto
      - d93cdf8
      - 78,157
@@ -269,8 +285,14 @@ input text, here the wider row fields, and a latest path can then move by tens
 of picoseconds either way. The NTT unit fell from 79 to 12 ps and the lanes
 from 31 to 2 ps in the same way. At commit d93cdf8 the lanes have 11 ps to
 spare and the NTT unit 0 ps. The NTT unit's RTL has not changed since, but its
-micro-op port is wider. The margins of the datapath units are small because
-synthesis trades any spare time for area.
+micro-op port is wider. At commit 25b80d9, whose lanes decode the two tensor
+operations of the MUL job, the lanes have 10 ps to spare on a path of the same
+kind. The margins of the datapath units are small because synthesis trades any
+spare time for area.
+
+The command unit has 18 ps to spare at commit 25b80d9, against 24 ps at commit
+7202818. Its latest path runs from the held descriptor (``job_desc[97]``) to
+the record header address (``header_addr[39]``).
 
 At commit 7202818 a build of the converter for speed (``SYNTH_GOAL=speed`` on
 its target) met the clock easily, at a period of 1,377 ps, but took 858,574
@@ -279,8 +301,13 @@ effort kept its default netlist, byte for byte, and the best of four builds
 from other seeds still missed by under 1 ps. Neither was kept, and the RTL was
 changed instead, as described below.
 
-The sequencer came to 381,621 cells with 36 ps to spare, on a path in the
-streamed key-switch expander from the group's first rotation
+With the MUL job (commit 25b80d9) the sequencer comes to 409,329 cells with 5
+ps to spare. Its latest path runs from the layer walker's group count
+(``u_expand.u_layer.log_groups[3]``) to the top bit of the emitted memory
+address (``u_expand.s1_emit_uop[39]``).
+
+At commit d93cdf8 the sequencer came to 381,621 cells with 36 ps to spare, on
+a path in the streamed key-switch expander from the group's first rotation
 (``u_expand.u_ks_stream.group_first[0]``) through its product with the weight
 stride to ``u_expand.u_ks_stream.group_weight_base[39]``. As merged, at commit
 56967b8 (380,912 cells), the streamed placement missed by 186 ps, on a path
@@ -358,20 +385,20 @@ group's lanes.
        ``g_butterfly[9].u_butterfly.u_lane_mul.s3_lo[55]``
      - 0
    * - snk_lanes
-     - d93cdf8
+     - 25b80d9
      - ``u_datapath.g_lane[0].g_lead.u_modmul.s2_mu[1]`` to
-       ``u_datapath.g_lane[31].g_follow.u_modmul.s3_lo[55]``
-     - 11
+       ``u_datapath.g_lane[12].g_follow.u_modmul.s3_lo[55]``
+     - 10
    * - snk_bconv
      - d93cdf8
      - ``x2_coeff[7][2]`` to
        ``g_lane[59].g_follow.u_modmul.s1_lo[53]``
      - 2
    * - snk_seq
-     - d93cdf8
-     - ``u_expand.u_ks_stream.group_first[0]`` to
-       ``u_expand.u_ks_stream.group_weight_base[39]``
-     - 36
+     - 25b80d9
+     - ``u_expand.u_layer.log_groups[3]`` to
+       ``u_expand.s1_emit_uop[39]``
+     - 5
 
 Full-build scratchpad in parts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -591,12 +618,10 @@ fields narrowed from 16 to 15 bits, which changed every unit that carries a
 scratchpad row. The mover also came to drive its write data, strobes, last and
 read ready from registers, and the scratchpad's arbiter to rotate modulo its
 port count. Every unit but snk_cmd and snk_pwr was therefore laid out again
-from commit 6b9973c. The snk_cmd row was laid out from commit 496593c and the
-snk_pwr row from the RTL of commit ee6722a. The command unit's RTL has changed
-since only in where its record offsets are named and how one failure signal is
-written, and synthesis of both units at commit 6b9973c gives the same
-netlists, byte for byte, as at release 1.0 (commit ecdf796), whose rows they
-are.
+from commit 6b9973c. The snk_pwr row was laid out from the RTL of commit
+ee6722a, and synthesis at commit 6b9973c gives the same netlist, byte for
+byte, as at release 1.0 (commit ecdf796), whose row it is. The command unit
+kept its row of commit 496593c in the same way until the MUL job.
 
 The streamed placement (commit 56967b8) widened the scoreboard's regions from
 6 to 7 bits and gave every micro-op operand a block bit, so the issue port of
@@ -616,6 +641,15 @@ with both halves as black boxes synthesize to the same netlists, byte for
 byte, as at commit 56967b8. The netlist of the whole sequencer, which
 ``make gate`` simulates, changes with its expander.
 
+The MUL job (commit 25b80d9) changed the RTL of the command unit, the expander
+and the lanes, so those three were laid out again from that commit, with the
+targets of ``make pnr`` for ``PNR_UNITS="snk_cmd snk_seq_expand snk_lanes"``
+and their proofs. At that commit the reduced build's dispatcher, mover,
+scratchpad, NTT unit, automorphism unit, converter and power controller, and
+snk_seq with both halves as black boxes, synthesize to the same netlists, byte
+for byte, as at commit b11432d, the last before the MUL job. They keep their
+rows.
+
 .. list-table:: Reduced build after routing (ps)
    :header-rows: 1
 
@@ -630,22 +664,22 @@ byte, as at commit 56967b8. The netlist of the whole sequencer, which
      - DRC
      - Equivalence
    * - snk_cmd
-     - 40,907
-     - 138,410
-     - 151.6
-     - 102.7
-     - 686.3
-     - 35.7
+     - 40,983
+     - 138,858
+     - 133.9
+     - 99.6
+     - 628.9
+     - 29.5
      - 0
      - 0
      - proved
    * - snk_seq_expand
-     - 67,342
-     - 202,545
-     - 24.3
-     - 96.6
-     - 705.6
-     - 32.4
+     - 70,877
+     - 211,843
+     - 16.3
+     - 97.5
+     - 677.2
+     - 33.4
      - 0
      - 0
      - proved from reset
@@ -690,12 +724,12 @@ byte, as at commit 56967b8. The netlist of the whole sequencer, which
      - 0
      - proved
    * - snk_lanes
-     - 78,398
-     - 253,156
-     - 102.3
-     - 79.6
-     - 748.0
-     - 21.9
+     - 79,048
+     - 255,454
+     - 111.9
+     - 95.7
+     - 756.5
+     - 31.5
      - 0
      - 0
      - proved
@@ -743,17 +777,16 @@ largest single process. The layouts of commit 56967b8 shared two cores of the
 jobs, under a load of about 18 to 50. Up to four layouts ran at a time, each
 with ``PNR_CORES=2``, and each proof had two threads. Their wall times are
 therefore several times their CPU times, and the CPU times are the better
-guide to the cost of a layout. The expander's layout of commit ad250c0 had
-the same two cores with ``PNR_CORES=2`` and a proof with two threads, beside
-the synthesis of the other units and the gate-level runs, under a load of
-about 12 to 20.
+guide to the cost of a layout. The three layouts of commit 25b80d9 ran side
+by side, each with ``PNR_CORES=2`` and a proof with two threads, on two cores
+of the build machine for their first 20 minutes and on four after that, beside
+the synthesis of the full build, the gate-level runs and other jobs' test runs
+under a load of about 10 to 20.
 
 The snk_spad and snk_auto rows keep the figures of their layouts of commit
 6b9973c. Those ran on four cores of the build machine under a load of about
 10 to 17, two layouts at a time, each with two cores and a proof with four
-threads. The snk_cmd and snk_pwr rows keep the figures of their own layouts.
-The command unit then had two cores and a proof with four threads, beside
-other layouts under a load of about 17, and the power controller had one
+threads. The snk_pwr row keeps the figures of its own layout, which had one
 core.
 
 .. list-table:: Run time and memory of each layout and proof
@@ -768,21 +801,21 @@ core.
      - Proof CPU (s)
      - Proof memory (GB)
    * - snk_cmd
-     - 496593c
-     - 761
-     - 271
+     - 25b80d9
+     - 1,207
+     - 272
      - 1.0
-     - 58
-     - 36
-     - 0.9
+     - 68
+     - 57
+     - 0.8
    * - snk_seq_expand
-     - ad250c0
-     - 1,995
-     - 480
-     - 1.4
-     - 426
-     - 264
-     - 1.6
+     - 25b80d9
+     - 1,727
+     - 645
+     - 1.5
+     - 356
+     - 292
+     - 1.7
    * - snk_seq_dispatch
      - 56967b8
      - 5,920
@@ -816,12 +849,12 @@ core.
      - 260
      - 2.3
    * - snk_lanes
-     - 56967b8
-     - 2,213
-     - 644
+     - 25b80d9
+     - 1,763
+     - 688
      - 1.8
-     - 247
-     - 105
+     - 167
+     - 101
      - 1.6
    * - snk_auto
      - 6b9973c
@@ -882,16 +915,17 @@ The sequencer is laid out and proved as its two halves, snk_seq_expand and
 snk_seq_dispatch, each as a unit of its own from the same ``syn/config.mk``
 and SDC, because the proof of the whole sequencer gave no answer within
 budgets of 24, 45 and 19 minutes, the last two while it was still reading the
-two designs. At commit ad250c0 the expander synthesizes to 67,342 cells with
-10,253 registers and the dispatcher to 290,471 cells with 70,849 registers.
-snk_seq adds no logic
-between them. Its RTL instantiates the two and joins them through
-``snk_seq_if``, which holds signals and modports alone. ``make pnr``
-checks this on a netlist too. It synthesizes snk_seq with both halves as black
-boxes and fails unless the netlist holds the two instances and nothing else,
-with no cell and no assignment (``$(BUILD)/syn/reduced/snk_seq_wiring``). At
-commit ad250c0 it holds the two instances and the 493 nets between them,
-in the same netlist as at commit 56967b8.
+two designs. At commit 25b80d9 the expander synthesizes to 70,877 cells with
+10,637 registers and the dispatcher to 290,471 cells with 70,849 registers.
+snk_seq adds no logic between them. Its RTL instantiates the two and joins
+them through ``snk_seq_if``, which holds signals and modports alone.
+``make pnr`` checks this on a netlist too. It synthesizes snk_seq with both
+halves as black boxes and fails unless the netlist holds the two instances and
+nothing else, with no cell and no assignment
+(``$(BUILD)/syn/reduced/snk_seq_wiring``). At commit ad250c0 it holds the two
+instances and the 493 nets between them, in the same netlist as at commit
+56967b8. The check passes at commit 25b80d9 too, on the same netlist as at
+commit b11432d.
 
 Synthesis re-encodes the halves' state machines, so both proofs start the two
 designs from two cycles of reset (``UNIT_RESET_snk_seq_expand`` and
@@ -958,15 +992,30 @@ which it passes on from the context read data (``rd.rsp_data``). At commit
 458 crossings with a timed path, the path back through the dispatcher
 included. The other 36 bits are bits of ``uop`` tied to constants.
 
+The join has not been run on commit 25b80d9. The dispatcher's netlist is the
+same as at commit 56967b8, but the join reads the port slacks of a routed
+dispatcher, and no layout of it was kept in the build folder. A layout of it
+was started on commit 25b80d9 and stopped after global routing, about 40
+minutes in, to leave the build machine's cores to the gate-level runs. The
+expander's side (``$(BUILD)/syn/pnr/snk_seq_expand/port_slack.txt``) gives
+774.8 ps at ``idle``, 617.3 ps at ``prime_we``, 1,175.6 ps at ``uop_ready``
+and 504.7 ps at its worst output, again a bit of ``prime_data``. With the
+dispatcher's figures in the table above, the three paths of the table join
+with 276.5, 166.3 and 464.2 ps. The other crossings have not been joined.
+
 The dispatcher grows from 290,471 cells to 979,223 instances. The resizer
 inserted 243,138 hold buffers, all but 1,118 of them in the two repairs after
 clock tree synthesis, and the clock tree and the fill and tap cells make up
-the rest. At commit ad250c0 the expander's synthesis estimate misses the
-clock by 20 ps, on a path from the setup's configuration register
+the rest. At commit 25b80d9 the expander's synthesis estimate misses the
+clock by 34 ps, on a path from the setup's configuration register
+(``u_setup.cfg``) to the emit register (``s1_emit_uop[39]``). Its layout
+meets setup at WC with 16.3 ps to spare, from the context read data
+(``rd.rsp_data``) to the input scale (``u_setup.in_log_scale``), which the
+setup of a MUL job sums from the headers of its two inputs. At commit ad250c0
+the estimate missed the clock by 20 ps, on a path from the setup's configuration register
 (``u_setup.cfg``) to the streamed key switch's key address
-(``u_ks_stream.key_addr``). Its layout meets setup at WC with 24.3 ps to
-spare, from the context read data (``rd.rsp_data``) to the setup's
-``levels_addr``. At commit 56967b8 the estimate missed by 110 ps, into the
+(``u_ks_stream.key_addr``), and the layout met setup at WC with 24.3 ps to
+spare, from the context read data to the setup's ``levels_addr``. At commit 56967b8 the estimate missed by 110 ps, into the
 output address of the overlap scan (``u_overlap.address``), and the layout
 met setup at WC with 24.0 ps to spare.
 
@@ -1064,7 +1113,8 @@ random traffic can reach. The sequencer, for example, never issues a
 micro-op there.
 
 Every run prints the checked outputs that it never drove high. The table
-lists them for the runs on commits ad250c0, 56967b8, 7202818 and 6b9973c,
+lists them for the runs on commits 25b80d9, ad250c0, 56967b8, 7202818 and
+6b9973c,
 and the earlier runs at commits b4464fc and 9429f6b gave the same lists. Note that
 ``qaccept_n`` is active low.
 
@@ -1131,13 +1181,15 @@ and the earlier runs at commits b4464fc and 9429f6b gave the same lists. Note th
 Results
 ~~~~~~~
 
-``make gate`` passes on commit ad250c0, where only the sequencer's netlist
-differs from that of commit 56967b8, through its expander. It ran on two
-cores of the shared build machine beside the expander's layout of the same
-commit and other jobs, under a load of about 12 to 20, so its wall times are
-about twice its CPU times. The synthesis of the nine units for it took 347 s
-of CPU time with a peak of 1.8 GB (the sequencer). The earlier runs at
-commits 56967b8, 7202818, 6b9973c, b4464fc and 9429f6b also passed.
+``make gate`` passes on commit 25b80d9, which adds the MUL job. Its netlists
+of the command unit, the sequencer and the lanes are new, and the other six
+are the same, byte for byte, as at commit b11432d. The three parts ran as
+their own targets on two cores of the shared build machine, and for about 25
+minutes on four, beside the layouts of the same commit and other jobs' test
+runs, under a load of about 10 to 20, so the rotation sum's wall time is
+about twice its CPU time. The synthesis of the nine units for it took 406 s
+of CPU time with a peak of 1.9 GB (the sequencer). The earlier runs at
+commits ad250c0, 56967b8, 7202818, 6b9973c, b4464fc and 9429f6b also passed.
 
 CPU time in the table is user and system time together, and memory is the
 simulator's peak resident size. The figures of ``make gate-xstart`` are sums
@@ -1154,38 +1206,39 @@ over its nine runs, and its peak is the largest of them (the sequencer).
      - Peak memory
    * - ``make gate-xstart``
      - passed, all nine units
-     - 203 s
-     - 43 s
+     - 59 s
+     - 52 s
      - 0.66 GB
    * - ``make gate-top-regs``
      - passed
-     - 91 s
-     - 13 s
-     - 1.12 GB
+     - 57 s
+     - 18 s
+     - 1.18 GB
    * - ``make gate-top-rotsum``
      - passed, both outputs equal to the model, record after 581,756 cycles
        at 1,165,917 ns as in the RTL run of the same job
-     - 45 min
-     - 24 min
+     - 55 min
+     - 28 min
      - 1.54 GB
 
 The RTL run of the same job is row top-red-rotsum with ``+ROTSUM_JOBS=1``
-added to its line. On the same cores and commit it passed with the same
-record, 581,756 cycles at 1,165,917 ns, in 91 s of wall time and 45 s of
-CPU time. It gave the same record on commits 56967b8, 7202818 and 6b9973c,
-so neither the wider workspace limb indices, the streamed placement nor the
-expander's new address registers move this job. The earlier runs at commits 9429f6b and b4464fc recorded 580,797
-cycles, the count that the RTL run gave on their RTL.
+added to its line. On commit 25b80d9 it passed with the same record,
+581,756 cycles at 1,165,917 ns, in 67 s of wall time and 50 s of CPU time. It
+gave the same record on commits ad250c0, 56967b8, 7202818 and 6b9973c,
+so neither the wider workspace limb indices, the streamed placement, the
+expander's new address registers nor the MUL job move this job. The earlier
+runs at commits 9429f6b and b4464fc recorded 580,797 cycles, the count that
+the RTL run gave on their RTL.
 
-No streamed job runs at gate level yet. The netlists simulate about 385
-cycles per CPU second, from the rotation sum above. The shortest first job
-of a streamed rotation sum at N = 2^12 beyond the spilled placement's limb
-count, in test stream_unkeyed (32 limbs, two rotations by 0 and a rescale),
-takes 920,171 cycles in the RTL, so it would need about 40 minutes of CPU
-time alone. The first job of test all_limbs with the streamed rule takes
-about 7.6 M cycles, or about five and a half hours. The second job of
-stream_unkeyed (510,342 cycles, about 22 minutes) is the one that comes
-closest, but the test has no plusarg to run it alone.
+No streamed job and no MUL job runs at gate level yet. The netlists of commit
+25b80d9 simulate about 350 cycles per CPU second, from the rotation sum above
+(385 at commit ad250c0). The shortest first job of a streamed rotation sum at
+N = 2^12 beyond the spilled placement's limb count, in test stream_unkeyed (32
+limbs, two rotations by 0 and a rescale), takes 920,171 cycles in the RTL, so
+it would need about 45 minutes of CPU time alone. The first job of test
+all_limbs with the streamed rule takes about 7.6 M cycles, or about six hours.
+The second job of stream_unkeyed (510,342 cycles, about 25 minutes) is the one
+that comes closest, but the test has no plusarg to run it alone.
 
 Scratchpad proof
 ----------------
