@@ -68,11 +68,13 @@ Targets
    * - Streamed rotation sum at N = 2^16 on 32 limbs, read data valid
      - at least 80% (an aim of the microarchitecture document, not a
        requirement)
-     - Met: 90.1% in ``make stream-rotsum`` at commit 049a273, whose RTL is
-       the current one (19,409,516 cycles, NTT enable off 81.1%, converter
-       off 81.3%, no bank awake without live data beyond its wake window).
-       The layer with one keyed call reads on 82.2% of its cycles (``make
-       stream-conv``). These targets run outside CI.
+     - Met: 90.1% in ``make stream-rotsum`` at commit 9442b97, whose RTL is
+       the current one (19,409,516 cycles, the same as at commit 049a273
+       before the MUL job, NTT enable off 81.1%, converter off 81.3%, no bank
+       awake without live data beyond its wake window). The layer with one
+       keyed call read on 82.2% of its cycles at commit 049a273 (``make
+       stream-conv``) and was not run on the current RTL. These targets run
+       outside CI.
    * - MUL at N = 2^14 on 12 limbs, 4 special, dnum 3, with RESCALE
      - at most 500,000 cycles from the doorbell to the completion record (an
        aim of the microarchitecture document, not a requirement)
@@ -87,11 +89,13 @@ Targets
        top-mul_accuracy, checked by ``dv/model/mul_accuracy.py``.
    * - Core clock, 450 MHz on ASAP7
      - no negative slack
-     - Met by the synthesis estimate of every unit on commit d93cdf8 and of
-       every scratchpad part on commit 7202818 (``make synth``, figures in
-       the implementation document). The margins are thin in the NTT unit
-       (0 ps) and the converter (2 ps), so another draw of the cells can
-       miss. The converter missed by 2 ps before its multipliers' shared
+     - Met by the synthesis estimate of every unit on commits 25b80d9 (the
+       command unit, the sequencer and the lanes, which the MUL job changed)
+       and d93cdf8 (the others, whose netlists did not change), and of every
+       scratchpad part on commit 7202818 (``make synth``, figures in the
+       implementation document). The margins are thin in the NTT unit
+       (0 ps), the converter (2 ps) and the sequencer (5 ps, 36 ps before
+       the MUL job), so another draw of the cells can miss. The converter missed by 2 ps before its multipliers' shared
        operands were registered once per group of eight lanes. The
        sequencer missed by 186 ps when the streamed placement was first
        built. Three address values of the streamed key switch formed a cycle
@@ -111,13 +115,15 @@ Targets
      - Met on the current RTL by every unit: every net routed, no DRC
        violation, no negative slack at WC and BC, and every routed netlist
        proved equal to its RTL (``make pnr``). The units that the streamed
-       placement changed were laid out again at commit 56967b8, and the
-       expander once more at commit ad250c0, whose RTL is the current one.
+       placement changed were laid out again at commit 56967b8, the
+       expander once more at commit ad250c0, and the command unit, the
+       expander and the lanes, which the MUL job changed, at commit 25b80d9,
+       whose RTL is the current one.
        The sequencer is laid out and proved as its expander and dispatcher,
        from reset, and the two join at WC with 175.0 ps to spare without the
        wire between them. snk_spad, on its own macro placement, closes with
        59.6 ps of setup at WC and 25.6 ps of hold at BC. The least setup
-       slack at WC is 24.3 ps (snk_seq_expand) and the least hold slack at
+       slack at WC is 16.3 ps (snk_seq_expand) and the least hold slack at
        BC 16.7 ps (snk_seq_dispatch).
    * - Coverage
      - 90% of lines and branches
@@ -160,7 +166,10 @@ Weaknesses
   kind at N = 2^16 on 32 limbs are make targets (``make stream-rotsum``,
   ``make stream-conv``, ``make stream-layer``) of half an hour to an hour of
   CPU time each. All three passed bit-exact on commit 049a273, in 19.4 M,
-  23.4 M and 49.7 M cycles. In CI the full build streams one call at 2^16 on
+  23.4 M and 49.7 M cycles, and the rotation sum again, in the same cycles,
+  on commit 9442b97, whose RTL is the current one. The two layers were not
+  run on the MUL job's RTL. The MUL at N = 2^16 on 32 limbs (``make
+  stream-mul``, 11.7 M cycles) also runs only outside CI. In CI the full build streams one call at 2^16 on
   3 limbs (top-stream_2p16), and the reduced build streams at 2^12 on up to
   32 limbs. The Verilator run of top-red-all_limbs is in ``make
   test-release`` only, because its streamed 32-limb rotation sum takes too
@@ -297,8 +306,9 @@ Weaknesses
   time grows much faster than the number of input ports that carry an input
   delay, and the part has 18,854 port bits. For the same reason the bank's timing model
   takes about 4.6 minutes of wall time for each corner.
-* Some full-build margins are thin by the synthesis estimate at commit
-  d93cdf8: the NTT unit 0 ps, the converter 2 ps and the lanes 11 ps. The
+* Some full-build margins are thin by the synthesis estimate: the NTT unit
+  0 ps and the converter 2 ps at commit d93cdf8, and the sequencer 5 ps and
+  the lanes 10 ps at commit 25b80d9. The
   scratchpad parts were last synthesized at commit 7202818. The full build
   is not laid out, so these are not confirmed by a layout.
 * The random test (rows top-random-s* and top-red-random-s*) draws jobs at
