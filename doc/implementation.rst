@@ -992,16 +992,14 @@ which it passes on from the context read data (``rd.rsp_data``). At commit
 458 crossings with a timed path, the path back through the dispatcher
 included. The other 36 bits are bits of ``uop`` tied to constants.
 
-The join has not been run on commit 25b80d9. The dispatcher's netlist is the
-same as at commit 56967b8, but the join reads the port slacks of a routed
-dispatcher, and no layout of it was kept in the build folder. A layout of it
-was started on commit 25b80d9 and stopped after global routing, about 40
-minutes in, to leave the build machine's cores to the gate-level runs. The
-expander's side (``$(BUILD)/syn/pnr/snk_seq_expand/port_slack.txt``) gives
-774.8 ps at ``idle``, 617.3 ps at ``prime_we``, 1,175.6 ps at ``uop_ready``
-and 504.7 ps at its worst output, again a bit of ``prime_data``. With the
-dispatcher's figures in the table above, the three paths of the table join
-with 276.5, 166.3 and 464.2 ps. The other crossings have not been joined.
+At commit 25b80d9, with the MUL job, the two halves join at WC with
+166.3 ps to spare at ``prime_we``, over 486 crossings with a timed path
+(``make $(BUILD)/syn/reduced/snk_seq_wiring/join.txt``). The dispatcher's
+netlist is the same as at commit 56967b8, but the join reads the port slacks
+of a routed dispatcher, so it was laid out again from that netlist (2,143 s
+of wall time and 6.2 GB). The expander's side gives 774.8 ps at ``idle``,
+617.3 ps at ``prime_we``, 1,175.6 ps at ``uop_ready`` and 504.7 ps at its
+worst output, again a bit of ``prime_data``.
 
 The dispatcher grows from 290,471 cells to 979,223 instances. The resizer
 inserted 243,138 hold buffers, all but 1,118 of them in the two repairs after

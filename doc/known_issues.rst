@@ -120,8 +120,8 @@ Targets
        expander and the lanes, which the MUL job changed, at commit 25b80d9,
        whose RTL is the current one.
        The sequencer is laid out and proved as its expander and dispatcher,
-       from reset, and the two join at WC with 175.0 ps to spare without the
-       wire between them. snk_spad, on its own macro placement, closes with
+       from reset, and the two join at WC with 166.3 ps to spare without the
+       wire between them (175.0 ps before the MUL job). snk_spad, on its own macro placement, closes with
        59.6 ps of setup at WC and 25.6 ps of hold at BC. The least setup
        slack at WC is 16.3 ps (snk_seq_expand) and the least hold slack at
        BC 16.7 ps (snk_seq_dispatch).
