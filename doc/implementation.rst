@@ -1547,3 +1547,16 @@ formal`` and 111 s and 846 CPU-seconds for ``make mutants``, about 10,700
 CPU-seconds in all. On two cores the run was not repeated. From its
 CPU-seconds, about a third more than those of commit 054cebb, it should take
 about 90 minutes, under the limit of 120 but over the aim of 80.
+
+The MUL job added its directed rows on both builds, the two aim rows at
+N = 2^14 on the full build, three Verilator rows for coverage, MUL draws in
+the random test, a bounded proof of the lanes' tensor micro-ops and fourteen
+mutants. ``.ci/run`` on commit 4feb452 passed on a fresh clone on all eight
+cores in 43.6 minutes (2,616 s) while layout and simulation jobs of the same
+work kept the machine's load at 15 to 20: 14 s for ``make lint``, 1,505 s
+and 10,305 CPU-seconds for ``make test``, 3 s for ``make elab``, 456 s and
+2,241 CPU-seconds for ``make coverage``, 69 s and 170 CPU-seconds for
+``make formal`` and 594 s and 1,934 CPU-seconds for ``make mutants``, about
+14,700 CPU-seconds of user time in all. The load inflates these figures, so
+they are an upper bound. On two cores the run was not repeated, and from
+them it would take about two hours, at the limit.

@@ -127,11 +127,11 @@ Targets
        BC 16.7 ps (snk_seq_dispatch).
    * - Coverage
      - 90% of lines and branches
-     - Met. ``make coverage`` in the run of ``.ci/run`` on commit 91e4afb,
-       whose RTL is the current one, gives 99.5% of lines (5,554 of 5,583)
-       and 98.4% of branches (1,804 of 1,834) over every RTL file, merged
+     - Met. ``make coverage`` in the run of ``.ci/run`` on commit 4feb452,
+       whose RTL is the current one, gives 99.5% of lines (5,812 of 5,843)
+       and 98.4% of branches (1,886 of 1,916) over every RTL file, merged
        from the Verilator rows of ``dv/tests.txt`` (unit tests and top-level
-       tests on both builds), and hits all 63 cover points. The lowest file
+       tests on both builds), and hits all 71 cover points. The lowest file
        is snk_seq_layer.sv at 90.7% of branches.
 
 Limits
@@ -155,12 +155,17 @@ whole-block layout.
 Weaknesses
 ----------
 
-* CI took 31.4 minutes on eight cores of the shared machine (``.ci/run`` on
-  commit 91e4afb), just over its aim of half an hour, since the streamed
-  placement's rows joined it. A run on two cores was not repeated. From the
-  CPU-seconds it should take about 90 minutes, under the 120-minute limit
-  but over the aim of 80 (implementation document, section "Continuous
-  integration").
+* CI took 43.6 minutes on eight cores of the shared machine (``.ci/run`` on
+  commit 4feb452, while layout and simulation jobs of other work kept the
+  load at 15 to 20), over its aim of half an hour. It took 31.4 minutes
+  before the MUL rows joined it (commit 91e4afb, on a quieter machine). The
+  run used about 15,000 CPU-seconds, 10,305 of them in ``make test``, where
+  the last run before the MUL job used 10,700 in all. A run on two cores
+  was not repeated. From these CPU-seconds, taken on a loaded machine, it
+  would take about two hours there, which is at the 120-minute limit and
+  over the aim of 80, so a two-core CI machine may not land it. The MUL
+  rows add about 1,700 CPU-seconds to ``make test`` and 460 to ``make
+  coverage`` (implementation document, section "Continuous integration").
 * The streamed placement's largest cases run only outside CI. The rotation
   sum, the layer with one keyed call and the layer with a keyed call of every
   kind at N = 2^16 on 32 limbs are make targets (``make stream-rotsum``,
@@ -325,9 +330,9 @@ Weaknesses
   drawn micro-op. The row top-red-abort_complete aims aborts at every cycle
   from 11 before to 8 after a job's header write, which covers the cycle in
   which the job completes.
-* ``make mutants`` on commit 91e4afb killed 53 of the 61 mutants, found 7
+* ``make mutants`` on commit 4feb452 killed 67 of the 75 mutants, found 7
   proved equivalent and 1 waived (M12, a lost overlap that no specified
-  figure covers). The proofs of M04 and M47 came after that run of ``make
+  figure covers). On commit 91e4afb, before the MUL job, it killed 53 of 61. The proofs of M04 and M47 came after that run of ``make
   mutants-proofs`` (commit c0c5101) and each passed on its own through the
   proof script. M04's proof
   covers the expander at the reduced build's parameters, with its
