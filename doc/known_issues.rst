@@ -61,25 +61,41 @@ Targets
        the arrays now sleep three cycles after the request).
    * - Accuracy
      - 2^-20 mean, 2^-16 maximum
-     - Met by ``make accuracy`` at commit c638ffc, whose RTL is the
+     - Met by ``make accuracy`` at commit 9442b97, whose RTL is the
        current one: 2^-24.17 mean and 2^-21.72 maximum against NumPy, in a
        run of 45,008,826 cycles (the same as in release 1.0) with read data
-       on 48.4% of them, which took 68 minutes in the simulator on one core.
+       on 48.4% of them, which took 81 minutes in the simulator on one core.
    * - Streamed rotation sum at N = 2^16 on 32 limbs, read data valid
      - at least 80% (an aim of the microarchitecture document, not a
        requirement)
-     - Met: 90.1% in ``make stream-rotsum`` at commit 049a273, whose RTL is
-       the current one (19,409,516 cycles, NTT enable off 81.1%, converter
-       off 81.3%, no bank awake without live data beyond its wake window).
-       The layer with one keyed call reads on 82.2% of its cycles (``make
-       stream-conv``). These targets run outside CI.
+     - Met: 90.1% in ``make stream-rotsum`` at commit 9442b97, whose RTL is
+       the current one (19,409,516 cycles, the same as at commit 049a273
+       before the MUL job, NTT enable off 81.1%, converter off 81.3%, no bank
+       awake without live data beyond its wake window). The layer with one
+       keyed call read on 82.2% of its cycles at commit 049a273 (``make
+       stream-conv``) and was not run on the current RTL. These targets run
+       outside CI.
+   * - MUL at N = 2^14 on 12 limbs, 4 special, dnum 3, with RESCALE
+     - at most 500,000 cycles from the doorbell to the completion record (an
+       aim of the microarchitecture document, not a requirement)
+     - Met, with little margin: 494,388 cycles in ``make test``, row
+       top-mul_perf (493,092 in the record), 104 transforms. The NTT enable
+       is off on 10.7% of the cycles and the converter's on 85.8%, and the
+       counters give 288 dead bank-cycles in the wake windows (none by the
+       probes). These figures have no target.
+   * - Accuracy of one MUL with RESCALE at N = 2^14, scale 2^36, dnum 4
+     - 2^-20 mean, 2^-16 maximum against a NumPy float64 product (an aim)
+     - Met: 2^-24.41 mean and 2^-21.84 maximum in ``make test``, row
+       top-mul_accuracy, checked by ``dv/model/mul_accuracy.py``.
    * - Core clock, 450 MHz on ASAP7
      - no negative slack
-     - Met by the synthesis estimate of every unit on commit d93cdf8 and of
-       every scratchpad part on commit 7202818 (``make synth``, figures in
-       the implementation document). The margins are thin in the NTT unit
-       (0 ps) and the converter (2 ps), so another draw of the cells can
-       miss. The converter missed by 2 ps before its multipliers' shared
+     - Met by the synthesis estimate of every unit on commits 25b80d9 (the
+       command unit, the sequencer and the lanes, which the MUL job changed)
+       and d93cdf8 (the others, whose netlists did not change), and of every
+       scratchpad part on commit 7202818 (``make synth``, figures in the
+       implementation document). The margins are thin in the NTT unit
+       (0 ps), the converter (2 ps) and the sequencer (5 ps, 36 ps before
+       the MUL job), so another draw of the cells can miss. The converter missed by 2 ps before its multipliers' shared
        operands were registered once per group of eight lanes. The
        sequencer missed by 186 ps when the streamed placement was first
        built. Three address values of the streamed key switch formed a cycle
@@ -99,21 +115,23 @@ Targets
      - Met on the current RTL by every unit: every net routed, no DRC
        violation, no negative slack at WC and BC, and every routed netlist
        proved equal to its RTL (``make pnr``). The units that the streamed
-       placement changed were laid out again at commit 56967b8, and the
-       expander once more at commit ad250c0, whose RTL is the current one.
+       placement changed were laid out again at commit 56967b8, the
+       expander once more at commit ad250c0, and the command unit, the
+       expander and the lanes, which the MUL job changed, at commit 25b80d9,
+       whose RTL is the current one.
        The sequencer is laid out and proved as its expander and dispatcher,
-       from reset, and the two join at WC with 175.0 ps to spare without the
-       wire between them. snk_spad, on its own macro placement, closes with
+       from reset, and the two join at WC with 166.3 ps to spare without the
+       wire between them (175.0 ps before the MUL job). snk_spad, on its own macro placement, closes with
        59.6 ps of setup at WC and 25.6 ps of hold at BC. The least setup
-       slack at WC is 24.3 ps (snk_seq_expand) and the least hold slack at
+       slack at WC is 16.3 ps (snk_seq_expand) and the least hold slack at
        BC 16.7 ps (snk_seq_dispatch).
    * - Coverage
      - 90% of lines and branches
-     - Met. ``make coverage`` in the run of ``.ci/run`` on commit 91e4afb,
-       whose RTL is the current one, gives 99.5% of lines (5,554 of 5,583)
-       and 98.4% of branches (1,804 of 1,834) over every RTL file, merged
+     - Met. ``make coverage`` in the run of ``.ci/run`` on commit 4feb452,
+       whose RTL is the current one, gives 99.5% of lines (5,812 of 5,843)
+       and 98.4% of branches (1,886 of 1,916) over every RTL file, merged
        from the Verilator rows of ``dv/tests.txt`` (unit tests and top-level
-       tests on both builds), and hits all 63 cover points. The lowest file
+       tests on both builds), and hits all 71 cover points. The lowest file
        is snk_seq_layer.sv at 90.7% of branches.
 
 Limits
@@ -137,18 +155,26 @@ whole-block layout.
 Weaknesses
 ----------
 
-* CI took 31.4 minutes on eight cores of the shared machine (``.ci/run`` on
-  commit 91e4afb), just over its aim of half an hour, since the streamed
-  placement's rows joined it. A run on two cores was not repeated. From the
-  CPU-seconds it should take about 90 minutes, under the 120-minute limit
-  but over the aim of 80 (implementation document, section "Continuous
-  integration").
+* CI took 43.6 minutes on eight cores of the shared machine (``.ci/run`` on
+  commit 4feb452, while layout and simulation jobs of other work kept the
+  load at 15 to 20), over its aim of half an hour. It took 31.4 minutes
+  before the MUL rows joined it (commit 91e4afb, on a quieter machine). The
+  run used about 15,000 CPU-seconds, 10,305 of them in ``make test``, where
+  the last run before the MUL job used 10,700 in all. A run on two cores
+  was not repeated. From these CPU-seconds, taken on a loaded machine, it
+  would take about two hours there, which is at the 120-minute limit and
+  over the aim of 80, so a two-core CI machine may not land it. The MUL
+  rows add about 1,700 CPU-seconds to ``make test`` and 460 to ``make
+  coverage`` (implementation document, section "Continuous integration").
 * The streamed placement's largest cases run only outside CI. The rotation
   sum, the layer with one keyed call and the layer with a keyed call of every
   kind at N = 2^16 on 32 limbs are make targets (``make stream-rotsum``,
   ``make stream-conv``, ``make stream-layer``) of half an hour to an hour of
   CPU time each. All three passed bit-exact on commit 049a273, in 19.4 M,
-  23.4 M and 49.7 M cycles. In CI the full build streams one call at 2^16 on
+  23.4 M and 49.7 M cycles, and the rotation sum again, in the same cycles,
+  on commit 9442b97, whose RTL is the current one. The two layers were not
+  run on the MUL job's RTL. The MUL at N = 2^16 on 32 limbs (``make
+  stream-mul``, 11.7 M cycles) also runs only outside CI. In CI the full build streams one call at 2^16 on
   3 limbs (top-stream_2p16), and the reduced build streams at 2^12 on up to
   32 limbs. The Verilator run of top-red-all_limbs is in ``make
   test-release`` only, because its streamed 32-limb rotation sum takes too
@@ -175,6 +201,31 @@ Weaknesses
   program order, so it cannot see two regions that share rows at the same
   time. Mutant M61 (a second temporary slot in a streamed rescale) passed it
   and was killed only by the top-level row top-red-stream_unkeyed.
+* The MUL aim at N = 2^14 is met with 5,612 cycles to spare (494,388 of
+  500,000, top-mul_perf), so a slower memory or a later change to the
+  transforms can miss it. The run is bound by the NTT unit, whose enable is
+  off on only 10.7% of its cycles.
+* The lanes' tensor proof (lanes_tensor_progress) is bounded to 48 cycles,
+  so its retire bound of 44 holds only for the first micro-ops after reset,
+  and it issues tensor micro-ops alone. Mixes of tensor and other micro-ops
+  are checked in simulation only (unit-lanes and the MUL rows).
+* A square runs the same two tensor passes as a product, so its d1 takes
+  four products where three would do. The lanes' time is small against the
+  loads, so the aim is not affected.
+* The streamed MUL's pre-pass stores its three pools under one workspace
+  region, so each store of the tensor object waits for the one before it to
+  retire. A 12-limb pre-pass at 2^12 emits its micro-ops in about 27,800 of
+  its job's 1.10 M cycles.
+* The random test's fault seeds draw no MUL job, so no drawn fault lands on
+  a MUL. The directed rows cover the abort, the read errors, the KEYDIR
+  cases and a reset of a MUL.
+* The engine does not check whether an object of a job lies over its
+  workspace. The interface document states that the outputs are then
+  undefined, and no test places objects there.
+* The reference model's decryption of a product before its rescale
+  (three limbs) repeats the two-limb decryption's loop, and the rotation
+  loop's states for [P]·c0 and [P]·d1 differ only in their operand. Each
+  could be one piece of code, which would be a change with its own tests.
 * The streamed key switch's micro-op builder repeats parts of the resident
   one's (the multiply, transform and store steps of a limb end, for
   example), written out again for its own operands. A shared function would
@@ -260,8 +311,9 @@ Weaknesses
   time grows much faster than the number of input ports that carry an input
   delay, and the part has 18,854 port bits. For the same reason the bank's timing model
   takes about 4.6 minutes of wall time for each corner.
-* Some full-build margins are thin by the synthesis estimate at commit
-  d93cdf8: the NTT unit 0 ps, the converter 2 ps and the lanes 11 ps. The
+* Some full-build margins are thin by the synthesis estimate: the NTT unit
+  0 ps and the converter 2 ps at commit d93cdf8, and the sequencer 5 ps and
+  the lanes 10 ps at commit 25b80d9. The
   scratchpad parts were last synthesized at commit 7202818. The full build
   is not laid out, so these are not confirmed by a layout.
 * The random test (rows top-random-s* and top-red-random-s*) draws jobs at
@@ -278,9 +330,9 @@ Weaknesses
   drawn micro-op. The row top-red-abort_complete aims aborts at every cycle
   from 11 before to 8 after a job's header write, which covers the cycle in
   which the job completes.
-* ``make mutants`` on commit 91e4afb killed 53 of the 61 mutants, found 7
+* ``make mutants`` on commit 4feb452 killed 67 of the 75 mutants, found 7
   proved equivalent and 1 waived (M12, a lost overlap that no specified
-  figure covers). The proofs of M04 and M47 came after that run of ``make
+  figure covers). On commit 91e4afb, before the MUL job, it killed 53 of 61. The proofs of M04 and M47 came after that run of ``make
   mutants-proofs`` (commit c0c5101) and each passed on its own through the
   proof script. M04's proof
   covers the expander at the reduced build's parameters, with its

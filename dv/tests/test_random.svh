@@ -1,4 +1,5 @@
-// Constrained-random layers: two or three jobs in one ring, most reading the one before
+// Constrained-random layers: two or three jobs in one ring, most reading the one before, and
+// MUL jobs behind them
 
   // One drawn job
   typedef struct {
@@ -20,6 +21,8 @@
     int          level;
     int unsigned special;
     int unsigned dnum;
+    bit          square;
+    int          level_b;
     int          after;
     bit          spoiled;
     int          workspace;
@@ -285,6 +288,56 @@
     end
   endfunction
 
+  // MUL jobs behind the others: most multiply the last job's output by a fresh B or square it,
+  // and a second one takes the first one's product. They draw from a stream of their own, so
+  // every seed keeps the draws of its earlier jobs and its memory. When an earlier job will not
+  // complete, the ring stops there, so the MUL jobs then take their own input and run as a
+  // second batch. The fault seeds draw none.
+  function automatic void draw_mul_jobs(inout draw_t draws[$], input bit ring_completes);
+    snk_rand main_stream = random;
+    draw_t none;
+    int unsigned spent = 0;
+    int unsigned count;
+    random = new(seed_value * 97 + 13);
+    count = random.chance(35) ? 0 : (random.chance(40) ? 2 : 1);
+    foreach (draws[i]) spent += job_cost(draws[i]);
+    for (int m = 0; m < int'(count); m++) begin
+      draw_t draw = none;
+      int last = draws.size() - 1;
+      bit chain;
+      draw.op = DescOpMul;
+      draw.rotations = 2;
+      draw.rescale = random.chance(50);
+      chain = random.chance(70);
+      draw.after = (m > 0 || (chain && ring_completes)) ? last : -1;
+      draw.square = random.chance((m > 0) ? 50 : 30);
+      draw.level_b = -1;
+      case (random.range(0, 19))
+        0, 1: draw.workspace = -2;
+        2: draw.workspace = -3;
+        3: draw.workspace = 0;
+        default: draw.workspace = -1;
+      endcase
+      if (draw.after >= 0) begin
+        draw.top = draws[last].top;
+        draw.special = draws[last].special;
+        draw.dnum = draws[last].dnum;
+        draw.level = draws[last].level - int'(levels_used(draws[last]));
+        if (draw.level < 0) draw.level = 0;
+
+        // A chain often reaches level 0, where most of its MULs are kept from the LEVEL stop
+        if (draw.level == 0 && draw.rescale && random.chance(85)) draw.rescale = 0;
+      end else begin
+        draw_ring(draw, levels_used(draw) + ((count > 1) ? 1 : 0), level_cap());
+      end
+      if (!draw.square && random.chance(30)) draw.level_b = random.range(0, draw.top);
+      if (spent + job_cost(draw) > rotation_limb_budget + 40) break;
+      spent += job_cost(draw);
+      draws.push_back(draw);
+    end
+    random = main_stream;
+  endfunction
+
   function automatic string workspace_text(input int workspace);
     case (workspace)
       -1: return "room for every spill";
@@ -314,6 +367,9 @@
                        draw.depthwise ? "DEPTHWISE" : "CONV", draw.height, draw.width,
                        draw.channels_in, draw.height / draw.stride, draw.width / draw.stride,
                        draw.channels_out, draw.gap, draw.kernel, draw.stride);
+    end else if (draw.op == DescOpMul) begin
+      work = $sformatf("%s %s", draw.square ? "square" : "MUL", draw.rescale ? "with rescale" : "without rescale");
+      if (draw.level_b >= 0) work = {work, $sformatf(", B at level %0d", draw.level_b)};
     end else begin
       work = $sformatf("ROTSUM R %0d O %0d %s, rotations", draw.rotations, draw.outputs,
                        draw.rescale ? "with rescale" : "without rescale");
@@ -344,6 +400,10 @@
       case_set(handle, "kernel", draw.kernel);
       case_set(handle, "stride", draw.stride);
       case_set(handle, "depthwise", draw.depthwise);
+    end else if (draw.op == DescOpMul) begin
+      case_set(handle, "rescale", draw.rescale);
+      case_set(handle, "square", draw.square);
+      if (draw.level_b >= 0) case_set(handle, "level_b", draw.level_b);
     end else begin
       case_set(handle, "rotations", draw.rotations);
       case_set(handle, "outputs", draw.outputs);
@@ -392,6 +452,7 @@
   task automatic test_random();
     draw_t draws[$];
     job_t jobs[$];
+    job_t mul_jobs[$];
     job_t job;
     int handle;
     int unsigned streamed_jobs = 0;
@@ -416,6 +477,30 @@
       streamed_jobs += snk_model_streamed_calls(handle) > 0;
     end
 
+    // MUL jobs, queued behind the others when all of those complete, otherwise in a batch of
+    // their own after the stop
+    if (!$test$plusargs("FAULTS")) begin
+      bit ring_completes = 1;
+      int first_mul = draws.size();
+      foreach (jobs[i]) ring_completes &= snk_model_expect_status(jobs[i].handle) == constant("ERR_NONE");
+      draw_mul_jobs(draws, ring_completes);
+      for (int i = first_mul; i < draws.size(); i++) begin
+        note("test_random", {draw_text(i, draws[i]), ring_completes ? "" : " | second batch"});
+        handle = new_case(seed_value * 31 + i);
+        setup_draw(handle, draws[i]);
+        if (draws[i].after >= 0)
+          case_set(handle, "after", (draws[i].after < first_mul || ring_completes) ? jobs[draws[i].after].handle :
+                                    mul_jobs[draws[i].after - first_mul].handle);
+        case_set(handle, "tag", 32'h7a4d_0000 + i);
+        if (!load_case(handle, CaseBase + i * CaseSpacing, job)) return;
+        if (ring_completes) jobs.push_back(job);
+        else mul_jobs.push_back(job);
+        note("test_random", $sformatf("job %0d: the model expects %s", i,
+                                      code_name(snk_model_expect_status(handle))));
+        streamed_jobs += snk_model_streamed_calls(handle) > 0;
+      end
+    end
+
     // A row aimed at the streamed placement fails when its seed draws no streamed call
     note("test_random", $sformatf("%0d jobs with a streamed call", streamed_jobs));
     if ($test$plusargs("EXPECT_STREAMED") && streamed_jobs == 0)
@@ -434,5 +519,12 @@
     set_enable(1);
     doorbell();
     finish_jobs(jobs, streamed_draws() ? 30_000_000 : 5_000_000);
+    if (mul_jobs.size() > 0) begin
+      foreach (mul_jobs[i]) poison_outputs(mul_jobs[i]);
+      foreach (mul_jobs[i]) post_job(mul_jobs[i]);
+      doorbell();
+      finish_jobs(mul_jobs, streamed_draws() ? 30_000_000 : 5_000_000);
+    end
     foreach (jobs[i]) snk_model_free(jobs[i].handle);
+    foreach (mul_jobs[i]) snk_model_free(mul_jobs[i].handle);
   endtask
