@@ -5,8 +5,16 @@ set input_min 20
 set output_max [expr {0.30 * $clock_period}]
 set output_min 20
 
+# Synthesis keeps a setup margin for what layout adds beyond its estimate.
+# make synth sets it to 111 ps (5% of the period); layout and timing add none.
+set setup_margin 0
+if {[info exists ::env(SNK_SETUP_MARGIN)]} {
+  set setup_margin $::env(SNK_SETUP_MARGIN)
+}
+
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty -setup [expr {50 + $setup_margin}] [get_clocks clk]
 
 # The mover laid out alone takes its gated datapath clock on a port of its own;
 # at the top that clock comes out of a clock gate and needs no definition
@@ -14,6 +22,7 @@ set datapath_clock_port [get_ports -quiet clk_dp]
 if {[llength $datapath_clock_port] > 0} {
   create_clock -name clk_dp -period $clock_period $datapath_clock_port
   set_clock_uncertainty 50 [get_clocks clk_dp]
+  set_clock_uncertainty -setup [expr {50 + $setup_margin}] [get_clocks clk_dp]
 }
 
 # Port delays count from the clock at the registers that send and take the
