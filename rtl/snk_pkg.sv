@@ -21,7 +21,6 @@ package snk_pkg;
   // Arithmetic widths
   localparam int unsigned CoeffW = 36;
   localparam int unsigned MuW = 37;
-  localparam int unsigned ProdW = 2 * CoeffW;
   localparam int unsigned LogNW = 5;
   localparam int unsigned MaxPrimes = 64;
   localparam int unsigned PrimeIdxW = 6;
