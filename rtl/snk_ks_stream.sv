@@ -7,6 +7,7 @@
 module snk_ks_stream
   import snk_pkg::*;
   import snk_seq_expand_pkg::*;
+  import snk_ks_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -123,11 +124,21 @@ module snk_ks_stream
   assign loop.load_addr = load_addr;
   assign loop.input_limb_offset = input_limb_offset;
 
+  stream_decode_t decode;
+
+  snk_ks_stream_decode u_decode (
+      .cfg     (cfg),
+      .base_row(base_row),
+      .loop    (loop),
+      .flags   (flags),
+      .decode  (decode)
+  );
+
   snk_ks_stream_uop u_uop (
       .cfg       (cfg),
-      .base_row  (base_row),
       .loop      (loop),
-      .flags     (flags),
+      .decode    (decode),
+      .base_row  (base_row),
       .emit_valid(emit_valid),
       .emit      (emit)
   );

@@ -3,6 +3,7 @@
 module snk_ks_uop
   import snk_pkg::*;
   import snk_seq_expand_pkg::*;
+  import snk_ks_pkg::*;
 (
     // Each step uses only part of the job shape
     /* verilator lint_off UNUSEDSIGNAL */
@@ -105,26 +106,25 @@ module snk_ks_uop
       (digit_position == total - 1'b1 && digit == last_unowned_digit);
 
   // Slots of the finish step
-  logic     [SlotW-1:0] acc_p_first;
-  logic     [SlotW-1:0] acc_resident_slot;
-  logic     [SlotW-1:0] acc_q_slot;
-  logic                 acc_buffer;
+  logic     [  SlotW-1:0] acc_p_first;
+  logic     [  SlotW-1:0] acc_resident_slot;
+  logic     [  SlotW-1:0] acc_q_slot;
+  logic                   acc_buffer;
   logic     [WsLimbW-1:0] out_slot;
-  operand_t             finish_dst;
-  operand_t             moddown_operand;
-  operand_t             weight_dst;
-  operand_t             weight_ring;
-  logic                 keep_out;
-  operand_t             out_store_ws;
+  operand_t               finish_dst;
+  operand_t               moddown_operand;
+  operand_t               weight_dst;
+  operand_t               weight_ring;
+  logic                   keep_out;
+  operand_t               out_store_ws;
   logic     [WsLimbW-1:0] weight_out_slot;
-  logic                 weight_poly;
+  logic                   weight_poly;
 
 
   assign acc_p_first = (SlotW'(output_index) * 2 + SlotW'(poly)) * SlotW'(cfg.num_special);
   assign acc_resident_slot = SlotW'(output_index) * 2 + SlotW'(poly);
   assign acc_buffer = buffer && !cfg.spill;
-  assign acc_q_slot = SlotW'({acc_buffer, poly}) * SlotW'(cfg.inner_outputs) +
-      SlotW'(output_index);
+  assign acc_q_slot = SlotW'({acc_buffer, poly}) * SlotW'(cfg.inner_outputs) + SlotW'(output_index);
   assign out_slot = output_limb(output_index, poly, cfg.num_q, limb);
   assign keep_out = cfg.rescale && !cfg.spill_out;
   assign finish_dst = keep_out ? operand(
@@ -210,13 +210,13 @@ module snk_ks_uop
   );
 
   // Spilled limbs in the workspace and their staging slots
-  logic [WsLimbW-1:0] coef_spill_slot;
-  logic [WsLimbW-1:0] acc_spill_first;
-  logic [WsLimbW-1:0] acc_spill_slot;
-  operand_t         coef_stage;
-  operand_t         acc_stage;
-  logic             coef_ws_last;
-  logic             acc_ws_last;
+  logic     [WsLimbW-1:0] coef_spill_slot;
+  logic     [WsLimbW-1:0] acc_spill_first;
+  logic     [WsLimbW-1:0] acc_spill_slot;
+  operand_t               coef_stage;
+  operand_t               acc_stage;
+  logic                   coef_ws_last;
+  logic                   acc_ws_last;
 
   assign stage_last = (state == KsDigit) ? (index == digit_size - 1'b1) :
       (index == cfg.num_special - 1'b1);
@@ -225,9 +225,11 @@ module snk_ks_uop
       (WsLimbW'(output_index) * 2 + WsLimbW'(poly)) * WsLimbW'(cfg.num_special);
   assign acc_spill_slot = acc_spill_first + ((state == KsSpill) ? WsLimbW'(limb) : WsLimbW'(index));
   assign coef_stage = operand(
-      RegCoef, slot_row(base_row[PoolCoef], cfg.log_slot_rows, SlotW'(index)), 1'b0);
+      RegCoef, slot_row(base_row[PoolCoef], cfg.log_slot_rows, SlotW'(index)), 1'b0
+  );
   assign acc_stage = operand(
-      RegAccP, slot_row(base_row[PoolAccP], cfg.log_slot_rows, SlotW'(index)), 1'b0);
+      RegAccP, slot_row(base_row[PoolAccP], cfg.log_slot_rows, SlotW'(index)), 1'b0
+  );
   assign coef_ws_last = digit_last_conversion && stage_last;
   assign acc_ws_last = last_position && last_conversion && poly && stage_last;
 
@@ -275,6 +277,45 @@ module snk_ks_uop
   assign tensor_b1 = ring_entry(
       base_row[PoolRing], cfg.log_slot_rows, cfg.ring_set_slots, 1'b1, !cfg.square, step == 3'd5
   );
+
+  // Limbs and workspace ends of the limb-end steps
+  operand_t c1_limb;
+  operand_t acc_p_limb;
+  operand_t acc_p_resident;
+  operand_t acc_q_limb;
+  operand_t ws_coef;
+  operand_t ws_acc;
+  logic [AxiAddrW-1:0] coef_spill_addr;
+  logic [AxiAddrW-1:0] acc_spill_addr;
+  logic [AxiAddrW-1:0] out_spill_addr;
+  logic [AxiAddrW-1:0] out_addr;
+
+  assign c1_limb = operand(
+      RegC1, slot_row(base_row[PoolC1], cfg.log_slot_rows, SlotW'(index)), 1'b0
+  );
+  assign acc_p_limb = operand(
+      RegAccP, slot_row(base_row[PoolAccP], cfg.log_slot_rows, acc_p_first + SlotW'(index)), 1'b0
+  );
+  assign acc_p_resident = operand(
+      RegAccP,
+      slot_row(
+          base_row[PoolAccP], cfg.log_slot_rows, acc_resident_slot
+      ),
+      last_conversion && poly
+  );
+  assign acc_q_limb = operand(
+      RegAccQ + RegionW'({acc_buffer, poly}),
+      slot_row(
+          base_row[PoolAccQ], cfg.log_slot_rows, acc_q_slot
+      ),
+      last_inner
+  );
+  assign ws_coef = operand(RegWsCoef, base_row[PoolC0], 1'b0);
+  assign ws_acc = operand(RegWsAccP, base_row[PoolC0], 1'b0);
+  assign coef_spill_addr = spill_limb_addr(cfg.spill_addr, cfg.log_n, WsLimbW'(index));
+  assign acc_spill_addr = spill_limb_addr(cfg.spill_addr, cfg.log_n, acc_spill_slot);
+  assign out_spill_addr = spill_limb_addr(cfg.out_spill_addr, cfg.log_n, out_slot);
+  assign out_addr = cfg.spill_out ? out_spill_addr : store_addr;
 
   // Micro-ops of the limb loop
   always_comb begin
@@ -350,25 +391,12 @@ module snk_ks_uop
         emit.uop.prime = PrimeIdxW'(index);
         emit.idx = PrimeIdxW'(index);
         if (step == 3'd0) begin
-          emit.uop.unit = UNIT_LANES;
-          emit.uop.op = LOP_MULC;
-          emit.uop.src[0] =
-              operand(RegC1, slot_row(base_row[PoolC1], cfg.log_slot_rows, SlotW'(index)), 1'b0);
-          emit.uop.dst[0] = tmp_write;
-          emit.sel = ConstHatInv;
+          emit = scale_step(emit, c1_limb, tmp_write, ConstHatInv);
         end else if (step == 3'd1) begin
-          emit.uop.unit = UNIT_NTT;
-          emit.uop.op = NttOpInverse;
-          emit.uop.src[0] = tmp_read;
-          emit.uop.dst[0] = cfg.spill ? ntt_out_write : operand(
-              RegCoef, slot_row(base_row[PoolCoef], cfg.log_slot_rows, SlotW'(index)), 1'b0);
-          emit.uop.dst[1] = scratch_operand;
+          emit = transform_step(emit, 1'b0, tmp_read, cfg.spill ? ntt_out_write : coef_stage,
+                                scratch_operand);
         end else begin
-          emit.uop.unit = UNIT_DMA_WR;
-          emit.uop.op = DmaOpStore;
-          emit.uop.src[0] = ntt_out_read;
-          emit.uop.dst[0] = operand(RegWsCoef, base_row[PoolC0], 1'b0);
-          emit.uop.mem_addr = spill_limb_addr(cfg.spill_addr, cfg.log_n, WsLimbW'(index));
+          emit = store_step(emit, ntt_out_read, ws_coef, coef_spill_addr, '0);
         end
       end
 
@@ -422,29 +450,9 @@ module snk_ks_uop
         emit.uop.prime = PrimeIdxW'(cfg.num_q_top + index);
         emit.idx = PrimeIdxW'(cfg.num_q_top + index);
         if (step == 3'd0) begin
-          emit.uop.unit = UNIT_LANES;
-          emit.uop.op = LOP_MULC;
-          emit.uop.src[0] = operand(
-            RegAccP,
-            slot_row(
-              base_row[PoolAccP], cfg.log_slot_rows, acc_p_first + SlotW'(index)
-            ),
-            1'b0
-          );
-          emit.uop.dst[0] = tmp_write;
-          emit.sel = ConstHatInv;
+          emit = scale_step(emit, acc_p_limb, tmp_write, ConstHatInv);
         end else begin
-          emit.uop.unit = UNIT_NTT;
-          emit.uop.op = NttOpInverse;
-          emit.uop.src[0] = tmp_read;
-          emit.uop.dst[0] = operand(
-            RegAccP,
-            slot_row(
-              base_row[PoolAccP], cfg.log_slot_rows, acc_p_first + SlotW'(index)
-            ),
-            1'b0
-          );
-          emit.uop.dst[1] = scratch_operand;
+          emit = transform_step(emit, 1'b0, tmp_read, acc_p_limb, scratch_operand);
         end
       end
 
@@ -483,42 +491,17 @@ module snk_ks_uop
               emit.uop.src[0] = operand(RegWsAccP, base_row[PoolC0], acc_ws_last);
               emit.uop.src[1] = '0;
               emit.uop.dst[0] = acc_stage;
-              emit.uop.mem_addr = spill_limb_addr(cfg.spill_addr, cfg.log_n, acc_spill_slot);
+              emit.uop.mem_addr = acc_spill_addr;
             end
           end
-          3'd1: begin
-            emit.uop.unit = UNIT_NTT;
-            emit.uop.op = NttOpForward;
-            emit.uop.src[0] = tmp_read;
-            emit.uop.dst[0] = ntt_out_write;
-            emit.uop.dst[1] = scratch_operand;
-          end
+          3'd1: emit = transform_step(emit, 1'b1, tmp_read, ntt_out_write, scratch_operand);
           3'd2: begin
-            emit.uop.unit = UNIT_LANES;
-            emit.uop.src[0] = operand(
-              RegAccQ + RegionW'({acc_buffer, poly}),
-              slot_row(
-                base_row[PoolAccQ], cfg.log_slot_rows, acc_q_slot
-              ),
-              last_inner
-            );
-            if (!plain_output) begin
-              emit.uop.op = LOP_SUBMULC;
-              emit.uop.src[1] = ntt_out_read;
-            end else begin
-              emit.uop.op = LOP_MULC;
-            end
-            emit.uop.dst[0] = cfg.after ? moddown_operand : finish_dst;
-            emit.sel = ConstPInv;
+            emit = moddown_step(emit, acc_q_limb, plain_output, ntt_out_read,
+                                cfg.after ? moddown_operand : finish_dst);
           end
           default: begin
-            emit.uop.unit = UNIT_DMA_WR;
-            emit.uop.op = DmaOpStore;
-            emit.uop.src[0] = finish_dst;
+            emit = store_step(emit, finish_dst, out_store_ws, out_addr, '0);
             emit.uop.src[0].last_read = 1'b1;
-            emit.uop.dst[0] = out_store_ws;
-            emit.uop.mem_addr = cfg.spill_out ?
-                spill_limb_addr(cfg.out_spill_addr, cfg.log_n, out_slot) : store_addr;
           end
         endcase
       end
@@ -527,29 +510,11 @@ module snk_ks_uop
       KsSpill: begin
         emit_valid = !plain_output;
         if (step == 3'd0) begin
-          emit.uop.unit = UNIT_LANES;
-          emit.uop.op = LOP_MULC;
-          emit.uop.src[0] = operand(
-            RegAccP,
-            slot_row(
-              base_row[PoolAccP], cfg.log_slot_rows, acc_resident_slot
-            ),
-            last_conversion && poly
-          );
-          emit.uop.dst[0] = tmp_write;
-          emit.sel = ConstHatInv;
+          emit = scale_step(emit, acc_p_resident, tmp_write, ConstHatInv);
         end else if (step == 3'd1) begin
-          emit.uop.unit = UNIT_NTT;
-          emit.uop.op = NttOpInverse;
-          emit.uop.src[0] = tmp_read;
-          emit.uop.dst[0] = ntt_out_write;
-          emit.uop.dst[1] = scratch_operand;
+          emit = transform_step(emit, 1'b0, tmp_read, ntt_out_write, scratch_operand);
         end else begin
-          emit.uop.unit = UNIT_DMA_WR;
-          emit.uop.op = DmaOpStore;
-          emit.uop.src[0] = ntt_out_read;
-          emit.uop.dst[0] = operand(RegWsAccP, base_row[PoolC0], 1'b0);
-          emit.uop.mem_addr = spill_limb_addr(cfg.spill_addr, cfg.log_n, acc_spill_slot);
+          emit = store_step(emit, ntt_out_read, ws_acc, acc_spill_addr, '0);
         end
       end
 

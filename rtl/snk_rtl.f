@@ -2,6 +2,7 @@
 rtl/snk_pkg.sv
 rtl/snk_ntt_pkg.sv
 rtl/snk_seq_expand_pkg.sv
+rtl/snk_ks_pkg.sv
 rtl/if/snk_auto_rd_if.sv
 rtl/if/snk_job_if.sv
 rtl/if/snk_mem_rd_if.sv
@@ -31,6 +32,7 @@ rtl/snk_dma_store.sv
 rtl/snk_dma_unpack.sv
 rtl/snk_dma_wr.sv
 rtl/snk_ks.sv
+rtl/snk_ks_stream_decode.sv
 rtl/snk_ks_stream_uop.sv
 rtl/snk_ks_stream.sv
 rtl/snk_ks_rot.sv

@@ -1,6 +1,7 @@
 // Expander unit testbench with the reference model
 rtl/snk_pkg.sv
 rtl/snk_seq_expand_pkg.sv
+rtl/snk_ks_pkg.sv
 rtl/if/snk_job_if.sv
 rtl/if/snk_mem_rd_if.sv
 rtl/if/snk_seq_if.sv
@@ -10,6 +11,7 @@ rtl/snk_seq_overlap.sv
 rtl/snk_ks_rot.sv
 rtl/snk_ks_uop.sv
 rtl/snk_ks.sv
+rtl/snk_ks_stream_decode.sv
 rtl/snk_ks_stream_uop.sv
 rtl/snk_ks_stream.sv
 rtl/snk_rescale.sv
