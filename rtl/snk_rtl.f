@@ -34,6 +34,8 @@ rtl/snk_dma_wr.sv
 rtl/snk_ks.sv
 rtl/snk_ks_stream_decode.sv
 rtl/snk_ks_stream_uop.sv
+rtl/snk_ks_stream_group.sv
+rtl/snk_ks_stream_loop.sv
 rtl/snk_ks_stream.sv
 rtl/snk_ks_rot.sv
 rtl/snk_ks_uop.sv

@@ -13,6 +13,8 @@ rtl/snk_ks_uop.sv
 rtl/snk_ks.sv
 rtl/snk_ks_stream_decode.sv
 rtl/snk_ks_stream_uop.sv
+rtl/snk_ks_stream_group.sv
+rtl/snk_ks_stream_loop.sv
 rtl/snk_ks_stream.sv
 rtl/snk_rescale.sv
 rtl/snk_seq_mul.sv
