@@ -300,8 +300,7 @@ Streamed placement
 
 The streamed placement is a third way to place a call. The plan walks it
 after the other two, and a streamed call runs in a sub-expander of its own
-(``snk_ks_stream`` with its micro-op builder ``snk_ks_stream_uop``), so the
-resident and spilled calls keep their micro-ops.
+(``snk_ks_stream``), so the resident and spilled calls keep their micro-ops.
 
 The resident and spilled placements keep c0, c1 and a key ring of whole limbs
 in the scratchpad. At N = 2^16 the full build has 32 slots, so a call fits
@@ -343,6 +342,19 @@ accumulators runs them in groups, each of which walks every limb again.
      - The accumulating operation.
    * - Mover, NTT unit, scratchpad, automorphism unit, power controller
      - None.
+
+The streamed sub-expander is built from four modules. The loop control
+(``snk_ks_stream_loop``) holds the state machine of the limb loop and the
+rotation and block counters, and it reads the key directory. The group
+control (``snk_ks_stream_group``) keeps the group, the limb position, the
+digit being made and the ModDown run, and it moves them on events from the
+loop control. From these counters the decode (``snk_ks_stream_decode``)
+works out the predicates of the loop and the operands and workspace
+addresses of every step, and the builder (``snk_ks_stream_uop``) picks the
+micro-op of the current step. The steps that finish a limb are the same in
+the resident builder (``snk_ks_uop``) and the streamed one: the multiply by
+a constant of the prime, the transform and the store. Both take them from
+the functions of ``snk_ks_pkg``, so the two builders emit them alike.
 
 Pools
 ~~~~~

@@ -2,11 +2,11 @@
 # shift takes the width of the 15-bit num_rows field it is assigned to, so the
 # one is widened first and every row count stays the same.
 [gold]
-read_slang gold/rtl/snk_pkg.sv gold/rtl/snk_seq_expand_pkg.sv gold/rtl/snk_ks_stream_uop.sv --top snk_ks_stream_uop
+read_slang gold/rtl/snk_pkg.sv gold/rtl/snk_seq_expand_pkg.sv gold/rtl/snk_ks_pkg.sv gold/rtl/snk_ks_stream_uop.sv --top snk_ks_stream_uop
 prep -top snk_ks_stream_uop
 
 [gate]
-read_slang gate/rtl/snk_pkg.sv gate/rtl/snk_seq_expand_pkg.sv gate/rtl/snk_ks_stream_uop.sv --top snk_ks_stream_uop
+read_slang gate/rtl/snk_pkg.sv gate/rtl/snk_seq_expand_pkg.sv gate/rtl/snk_ks_pkg.sv gate/rtl/snk_ks_stream_uop.sv --top snk_ks_stream_uop
 prep -top snk_ks_stream_uop
 
 # One partition for the whole builder. Its address products defeat the SAT
