@@ -129,13 +129,16 @@ module snk_lanes_datapath
   end
 
   // Stage 3: a - b brought back into [0, q) when it borrowed
+  localparam int unsigned GroupLanes = (LANES < 8) ? LANES : 8;
+  localparam int unsigned Groups = LANES / GroupLanes;
+
   logic                s3_valid;
-  coeff_t              s3_q;
-  logic   [   MuW-1:0] s3_mu;
+  coeff_t              s3_q     [Groups];
+  logic   [   MuW-1:0] s3_mu    [Groups];
   logic   [SIDE_W-1:0] s3_side;
-  coeff_t              s3_x     [LANES];
-  coeff_t              s3_y     [LANES];
-  coeff_t              s3_z     [LANES];
+  coeff_t              s3_x     [ LANES];
+  coeff_t              s3_y     [ LANES];
+  coeff_t              s3_z     [ LANES];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -145,9 +148,27 @@ module snk_lanes_datapath
     end
   end
 
+  // q and mu go to the multipliers from one copy per group of eight lanes, so
+  // that no register drives all of them. Synthesis joins registers that always
+  // hold equal values, so while the stage is idle each copy loads the operand
+  // of its group's first lane instead.
+  for (genvar group = 0; group < Groups; group++) begin : g_group
+    coeff_t idle_bits;
+
+    assign idle_bits = s2_x[group*GroupLanes];
+
+    always_ff @(posedge clk) begin
+      if (s2_valid) begin
+        s3_q[group]  <= s2_q;
+        s3_mu[group] <= s2_mu;
+      end else begin
+        s3_q[group]  <= idle_bits;
+        s3_mu[group] <= {idle_bits[0], idle_bits};
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
-    s3_q    <= s2_q;
-    s3_mu   <= s2_mu;
     s3_side <= s2_side;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       if (!s2_difference) begin
@@ -177,8 +198,8 @@ module snk_lanes_datapath
           .in_a      (s3_x[lane]),
           .in_b      (s3_y[lane]),
           .in_c      (s3_z[lane]),
-          .in_q      (s3_q),
-          .in_mu     (s3_mu),
+          .in_q      (s3_q[lane/GroupLanes]),
+          .in_mu     (s3_mu[lane/GroupLanes]),
           .in_side   (s3_side),
           .out_valid (out_valid),
           .out_result(out_data[lane*CoeffW+:CoeffW]),
@@ -197,8 +218,8 @@ module snk_lanes_datapath
           .in_a      (s3_x[lane]),
           .in_b      (s3_y[lane]),
           .in_c      (s3_z[lane]),
-          .in_q      (s3_q),
-          .in_mu     (s3_mu),
+          .in_q      (s3_q[lane/GroupLanes]),
+          .in_mu     (s3_mu[lane/GroupLanes]),
           .in_side   (1'b0),
           .out_valid (unused_valid),
           .out_result(out_data[lane*CoeffW+:CoeffW]),
