@@ -518,20 +518,30 @@ module snk_bconv
   end
 
   // Modular accumulation over the sources of one output row: a + p or a + p - t,
-  // both two-input sums formed side by side
-  coeff_t accum[LANES];
+  // both two-input sums formed side by side. We register both sums and choose
+  // between them as the next cycle reads a, because a choice that waits for
+  // the sign of a + p - t would follow its carry chain with a second one.
+  coeff_t              accum_sum    [LANES];
+  logic   [ShortW-1:0] accum_reduced[LANES];
+  coeff_t              accum        [LANES];
 
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      accum[lane] = accum_reduced[lane][CoeffW+1] ? accum_sum[lane]
+          : accum_reduced[lane][CoeffW-1:0];
+    end
+  end
+
+  // A first source enters as a sum with a negative reduced candidate
   always_ff @(posedge clk) begin
     if (y1_valid) begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        logic [ShortW-1:0] reduced;
-        reduced = {2'b0, accum[lane]} + y1_short[lane];
         if (y1_first) begin
-          accum[lane] <= y1_product[lane];
-        end else if (reduced[CoeffW+1]) begin
-          accum[lane] <= accum[lane] + y1_product[lane];
+          accum_sum[lane]     <= y1_product[lane];
+          accum_reduced[lane] <= '1;
         end else begin
-          accum[lane] <= reduced[CoeffW-1:0];
+          accum_sum[lane]     <= accum[lane] + y1_product[lane];
+          accum_reduced[lane] <= {2'b0, accum[lane]} + y1_short[lane];
         end
       end
     end
