@@ -358,19 +358,94 @@ no cycle. The rows unit-bconv, unit-bconv-l64, top-rotsum, top-red-rotsum and
 top-keystream print the same logs, cycle counts included, at commit 987588e as
 at commit 07fe616, whose RTL is that of 7202818.
 
-The same kind of copy would serve the lanes, from ``s3_q`` and ``s3_mu`` in
-``snk_lanes_datapath``, whose ``s3_valid`` marks the idle cycles. It would
-serve the NTT unit too, from each butterfly's ``q_local`` and ``mu_local``,
-but with more care. A butterfly reads them as its operands arrive and again in
-each of its two multipliers, 8 cycles apart, so a copy may load its idle bits
-only where none of these reads is valid, and that must be known a cycle ahead.
-Those two units are left as they are for now.
+The lanes now keep the same kind of copy. ``s3_q`` and ``s3_mu`` in
+``snk_lanes_datapath`` are registered once per group of eight lanes, and while
+``s2_valid`` is low each copy loads the operand of its group's first lane
+(commit 6c31804). The multipliers' own pipeline registers of q and mu then
+merge only within a group. A copy in every multiplier was tried first, as an
+idle load inside ``snk_modmul``. It added some 19,000 registers to the lanes,
+and the lanes then missed the clock by 194 ps on a first product
+(``s3_y[26]`` to ``g_lane[26].g_follow.u_modmul.s1_lo[52]``), so it was
+dropped. The NTT unit keeps a single ``q_local`` and ``mu_local`` per
+butterfly, which synthesis merges across all 32 butterflies. A butterfly
+reads them as its operands arrive and again in each of its two multipliers,
+8 cycles apart, so a group copy could load its idle bits only where none of
+these reads is valid, and that must be known a cycle ahead. With the margin
+below the NTT unit meets the clock without such a copy.
 
-With the copies, the converter's latest path lies inside one group of eight
+With its copies, the converter's latest path lay inside one group of eight
 lanes. At commit 987588e it ran from a multiplier's ``s2_mu`` into its
-quotient product, and at commit d93cdf8 it runs from the coefficient copy of
-group 7 (``x2_coeff[7]``) into the first product of lane 59, one of that
-group's lanes.
+quotient product, and at commit d93cdf8 from the coefficient copy of group 7
+(``x2_coeff[7]``) into the first product of lane 59. The converter's modular
+accumulator chose between a + p and a + p - t by the sign of the second sum,
+and synthesis then built the two sums as one carry network after another in
+the one-cycle accumulate loop. Both sums are now registered
+(``accum_sum`` and ``accum_reduced``), and the choice is made as the next
+cycle reads the accumulator (commit 023d82a). This costs 38 flip-flops a lane
+and no cycle.
+
+Setup margin of the datapath units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A layout adds wire delay that the estimate does not fully see, so the datapath
+units are synthesized with the constraints' setup margin of 111 ps (5% of the
+period, ``SNK_SETUP_MARGIN=111``). The estimate must then still meet the clock.
+Each unit was synthesized by its own target with 4 threads. The NTT unit was
+synthesized at commit 0638213 only, because the later commits do not change
+its RTL. The two changes add no cycle. The rows unit-modmul, unit-ntt-l8,
+unit-ntt-l16, unit-ntt-l32, unit-ntt-l64, unit-ntt-2p16, unit-lanes,
+unit-lanes-l16, unit-lanes-l32, unit-lanes-l64, unit-bconv, unit-bconv-l64,
+top-keystream, top-mul_perf, top-ntt_speed, top-rotsum and top-red-rotsum
+print the same logs, cycle counts included, at commit 023d82a as at commit
+0638213 (the 2^16 NTT in 16,696 cycles forward and 16,713 inverse, and the
+MUL job in 494,388 cycles).
+
+.. list-table:: Full build with 111 ps of setup margin, estimate at WC
+   :header-rows: 1
+
+   * - Unit
+     - Commit
+     - Cells
+     - Area
+     - Estimate (ps)
+     - Latest path
+   * - snk_ntt
+     - 0638213
+     - 656,939
+     - 113,190.5
+     - 25
+     - ``g_butterfly[11].u_butterfly.pre_factor[20]`` to
+       ``g_butterfly[11].u_butterfly.u_lane_mul.s1_hi[53]``
+   * - snk_lanes
+     - 0638213
+     - 601,228
+     - 105,619.9
+     - 2
+     - ``u_datapath.g_lane[0].g_lead.u_modmul.s4_q[2]`` to
+       ``u_datapath.g_lane[51].g_follow.u_modmul.s5_lo[37]``
+   * - snk_lanes
+     - 6c31804
+     - 598,184
+     - 105,181.6
+     - 52
+     - ``u_datapath.g_lane[40].g_follow.u_modmul.s4_q[2]`` to
+       ``u_datapath.g_lane[45].g_follow.u_modmul.s5_lo[37]``
+   * - snk_bconv
+     - 0638213
+     - 570,619
+     - 100,725.0
+     - -23
+     - ``accum[19][0]`` to ``accum[19][35]``
+   * - snk_bconv
+     - 023d82a
+     - 594,544
+     - 103,206.6
+     - 19
+     - ``g_lane[21].g_follow.u_modmul.s1_lo[0]`` to
+       ``g_lane[21].g_follow.u_modmul.s2_x[33]``
+
+The latest paths that remain lie inside one multiplier or one group of eight
+lanes. The table below gives the figures without the margin.
 
 .. list-table:: Latest paths by the estimate, ``make synth``
    :header-rows: 1
