@@ -1,4 +1,9 @@
-# Estimated setup slack (ps), CPU time (s) and peak memory (MB) from a gatesyn log
+# Setup margin and estimated setup slack under it (ps), CPU time (s) and peak
+# memory (MB) from a gatesyn log whose first line the Makefile wrote
+
+/^setup margin [0-9]+ ps$/ {
+  margin = $3
+}
 
 /\[FLOW-040\]/ {
   if (match($0, /is met with -?[0-9.]+ ps/)) {
@@ -23,9 +28,9 @@
 }
 
 END {
-  if (slack == "" || cpu == "" || memory == "") {
-    print FILENAME ": no FLOW-040 slack, cpu or peak memory line" > "/dev/stderr"
+  if (margin == "" || slack == "" || cpu == "" || memory == "") {
+    print FILENAME ": no setup margin, FLOW-040 slack, cpu or peak memory line" > "/dev/stderr"
     exit 1
   }
-  print slack, cpu, memory
+  print margin, slack, cpu, memory
 }
