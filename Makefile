@@ -111,13 +111,27 @@ SYN_BUILD = $(BUILD)/syn
 UNITS := snk_cmd snk_seq snk_dma snk_spad snk_ntt snk_lanes snk_auto snk_bconv snk_pwr
 SYNTH_SOURCES := $(wildcard rtl/*.sv rtl/if/*.sv rtl/*.f) syn/snk_top.sdc tools/synth.tcl
 
+# Synthesis of the full build keeps a setup margin (ps) for what layout adds
+# beyond its estimate, and every unit must still meet the clock under it. The
+# reduced build, whose netlists are laid out, and every timer and layout step
+# read the SDC with no margin, so their slacks are against the real clock. The
+# variable is therefore never exported, and the synthesis steps set it
+# themselves and log it as the first line, where the figures step reads it.
+SYNTH_SETUP_MARGIN ?= 111
+SETUP_MARGIN_full = $(SYNTH_SETUP_MARGIN)
+SETUP_MARGIN_reduced = 0
+SETUP_AIM := 111
+unexport SNK_SETUP_MARGIN
+with_margin = echo "setup margin $(1) ps"; SNK_SETUP_MARGIN=$(1)
+
 .PHONY: synth pnr
 
 define synth_unit
 $(SYN_BUILD)/$(1)/$(2)/$(2).v: $(SYNTH_SOURCES)
 	mkdir -p $$(@D)
-	$$(SYNTH_CMD) $(2) $$(RTL_$(1)) syn/snk_top.sdc $$(@D) $$(SYNTH_THREADS) "$$(SYNTH_DEFINES)" \
-	  $$(ASAP7_WC_LIBS) >$$(@D)/synth.log 2>&1 || { tail -20 $$(@D)/synth.log; exit 1; }
+	{ $(call with_margin,$(SETUP_MARGIN_$(1))) \
+	  $$(SYNTH_CMD) $(2) $$(RTL_$(1)) syn/snk_top.sdc $$(@D) $$(SYNTH_THREADS) "$$(SYNTH_DEFINES)" \
+	  $$(ASAP7_WC_LIBS); } >$$(@D)/synth.log 2>&1 || { tail -20 $$(@D)/synth.log; exit 1; }
 
 $(SYN_BUILD)/$(1)/$(2)/timing.txt: $(SYN_BUILD)/$(1)/$(2)/$(2).v syn/report_timing.tcl syn/read_design.tcl
 	TOP=$(2) NETLIST=$$< SDC=syn/snk_top.sdc SUMMARY=$$@.part WC_LIBS="$$(ASAP7_WC_LIBS)" \
@@ -159,10 +173,11 @@ timed_netlist = $(SYN_BUILD)/full/$(1)/$(if $(PART_BOX_MODEL_$(1)),timed,$(PART_
 define synth_part
 $(SYN_BUILD)/full/$(1)/$(PART_TOP_$(1)).v: $(SYNTH_SOURCES)
 	mkdir -p $$(@D)
-	SYNTH_PARAMETERS="$(PART_PARAMETERS_$(1))" SYNTH_BLACKBOXES="$(PART_BLACKBOXES_$(1))" \
+	{ $(call with_margin,$(SETUP_MARGIN_full)) \
+	  SYNTH_PARAMETERS="$(PART_PARAMETERS_$(1))" SYNTH_BLACKBOXES="$(PART_BLACKBOXES_$(1))" \
 	  SYNTH_GOAL=$(or $(PART_GOAL_$(1)),balanced) \
 	  $$(SYNTH_CMD) $(PART_TOP_$(1)) $$(RTL_full) syn/snk_top.sdc $$(@D) $$(SYNTH_THREADS) "$$(SYNTH_DEFINES)" \
-	  $$(ASAP7_WC_LIBS) >$$(@D)/synth.log 2>&1 || { tail -20 $$(@D)/synth.log; exit 1; }
+	  $$(ASAP7_WC_LIBS); } >$$(@D)/synth.log 2>&1 || { tail -20 $$(@D)/synth.log; exit 1; }
 
 $(foreach corner,WC BC,$(call part_model,$(1))_$(corner).lib): $(call part_model,$(1))_%.lib: \
   $(SYN_BUILD)/full/$(1)/$(PART_TOP_$(1)).v syn/timing_model.tcl syn/read_design.tcl
@@ -202,18 +217,26 @@ synth-spad-join: $(foreach part,$(SPAD_JOIN_PARTS),$(SYN_BUILD)/full/$(part)/tim
   $(foreach part,$(SPAD_JOIN_ROWS),$(SYN_BUILD)/full/$(part)/join.txt)
 	cat $^ | tee $(SYN_BUILD)/full/join.txt
 
-# Cells, macros, setup slack by the synthesis estimate, worst setup and hold
-# slack in the timer (ps), and the CPU time (s) and peak memory (MB) of
-# synthesis, one row per unit or part before layout
+# Cells, macros, the synthesis margin, setup slack by the synthesis estimate
+# under that margin and against the clock (estimate plus margin), worst setup
+# and hold slack in the timer against the clock (ps), and the CPU time (s) and
+# peak memory (MB) of synthesis, one row per unit or part before layout. A row
+# under SETUP_AIM against the clock is marked short and fails the target.
 SYNTH_FULL := $(filter-out snk_spad,$(UNITS)) $(SPAD_PARTS)
-SYNTH_ROW := "%-14s %8s %6s %9s %9s %8s %9s %8s %8s %8s\n"
+SYNTH_ROW := "%-14s %8s %6s %6s %9s %9s %5s %9s %8s %9s %8s %8s %8s\n"
 
 synth: $(foreach unit,$(SYNTH_FULL),$(SYN_BUILD)/full/$(unit)/timing.txt)
-	{ printf $(SYNTH_ROW) unit cells macros estimate setup_wc hold_wc setup_bc hold_bc cpu_s memory_mb; \
+	{ echo "Setup slack (ps): estimate under the margin that synthesis used, vs_clock = estimate + margin, aim $(SETUP_AIM)"; \
+	  echo "The timer columns (setup_wc to hold_bc) read the SDC with no margin, against the real clock"; \
+	  printf $(SYNTH_ROW) unit cells macros margin estimate vs_clock aim setup_wc hold_wc setup_bc hold_bc cpu_s memory_mb; \
 	  for unit in $(SYNTH_FULL); do \
 	    cat $(SYN_BUILD)/full/$$unit/timing.txt $(SYN_BUILD)/full/$$unit/figures.txt | tr '\n' ' '; echo; \
-	  done | awk '{printf $(SYNTH_ROW), $$1, $$3, $$4, $$13, $$5, $$6, $$11, $$12, $$14, $$15}'; } \
+	  done | awk '{clock = $$14 + $$13; \
+	    printf $(SYNTH_ROW), $$1, $$3, $$4, $$13, $$14, clock, (clock >= $(SETUP_AIM) ? "met" : "short"), \
+	      $$5, $$6, $$11, $$12, $$15, $$16}'; } \
 	  | tee $(SYN_BUILD)/full/summary.txt
+	! awk '$$7 == "short"' $(SYN_BUILD)/full/summary.txt | grep . \
+	  || { echo "synth: these rows have under $(SETUP_AIM) ps of setup slack against the clock"; exit 1; }
 
 # Layout of the reduced build unit by unit: every net routed, no router DRC
 # violation, no negative setup or hold slack at WC and BC, and the routed
@@ -276,9 +299,9 @@ equivalent-seq-parts: $(foreach unit,$(SEQ_PARTS),$(SYN_BUILD)/reduced/$(unit)/e
 SEQ_WIRING = $(SYN_BUILD)/reduced/snk_seq_wiring
 $(SEQ_WIRING)/snk_seq.v: $(SYNTH_SOURCES)
 	mkdir -p $(@D)
-	SYNTH_BLACKBOXES="$(SEQ_PARTS)" \
+	{ $(call with_margin,$(SETUP_MARGIN_reduced)) SYNTH_BLACKBOXES="$(SEQ_PARTS)" \
 	  $(SYNTH_CMD) snk_seq $(RTL_reduced) syn/snk_top.sdc $(@D) $(SYNTH_THREADS) "$(SYNTH_DEFINES)" \
-	  $(ASAP7_WC_LIBS) >$(@D)/synth.log 2>&1 || { tail -20 $(@D)/synth.log; exit 1; }
+	  $(ASAP7_WC_LIBS); } >$(@D)/synth.log 2>&1 || { tail -20 $(@D)/synth.log; exit 1; }
 
 $(SEQ_WIRING)/check.txt: $(SEQ_WIRING)/snk_seq.v
 	awk '/^module /{top = ($$2 ~ /^snk_seq[( ]/ || $$2 == "snk_seq")} \
