@@ -77,6 +77,22 @@ The slacks are taken with an ideal clock and no wires. Hold is negative at
 that stage on paths from the inputs, whose minimum delay of 20 ps is below the
 flops' hold time plus the 50 ps uncertainty, and the layout repairs it.
 
+The full build is synthesized under a setup margin of 111 ps (5% of the
+period), for what layout adds beyond the synthesis estimate. The SDC adds the
+margin to the setup uncertainty when ``SNK_SETUP_MARGIN`` is set, and the
+Makefile sets it from ``SYNTH_SETUP_MARGIN`` (111 by default) for the
+synthesis of every full-build unit and scratchpad part, the speed builds of
+the grant path included. Nothing else sees it. The reduced build, whose
+netlists ``make pnr`` lays out, is synthesized with no margin, and the layout
+flow reads the same SDC with the variable unset, so the layout is timed and
+repaired against the real clock. The OpenSTA steps (``syn/report_timing.tcl``,
+the bank's timing models and ``syn/spad_join.tcl``) read the SDC without the
+margin as well, so their columns are against the real clock. Every unit must
+show an estimate of 0 ps or more under the margin, that is 111 ps or more
+against the clock. The summary gives each row's margin, the estimate under
+it and the sum of the two (``vs_clock``), and ``make synth`` fails after
+printing it if a row has less than 111 ps against the clock.
+
 Each unit is measured by its own target
 (``$(BUILD)/syn/full/<unit>/timing.txt``) with the macro branch of the RAM
 wrapper, and ``make synth`` prints one row per unit into
@@ -88,7 +104,18 @@ and the NTT unit) shows a miss of several nanoseconds there that is not a
 logic depth. CPU time and peak memory are those of synthesis alone, as its log
 gives them, with two threads on the shared build machine.
 
-The rows of snk_cmd, snk_seq and snk_lanes were synthesized from commit
+The rows of snk_cmd, snk_dma, snk_auto, snk_pwr and the four scratchpad parts
+were synthesized under the margin from commit 4d946bb, whose RTL and SDC are
+those of commit 0638213, by their own targets, two at a time. The crossbar
+part was synthesized alone, at commit 0638213 with ``SNK_SETUP_MARGIN=111``
+in the environment and the same inputs, and took 313 s of wall time. All of
+them meet the margin by synthesis alone, so their RTL is unchanged. The rows
+of the sequencer and the datapath units are at margin 0 and were not
+synthesized again, nor were the speed builds of the grant path, so the
+figures of ``make synth-spad-join`` below are still those at margin 0.
+
+The rows of snk_seq and snk_lanes (and of snk_cmd before the margin) were
+synthesized from commit
 25b80d9, which adds the MUL job, by their own targets
 (``$(BUILD)/syn/full/<unit>/timing.txt``) on two to four cores of the shared
 build machine, beside test runs and the layouts of the same commit. The MUL
@@ -105,7 +132,7 @@ to the layouts and the gate-level runs. Their RTL did not change, and in the
 reduced build the converter and the whole scratchpad gave the same netlists at
 both commits, so they keep their rows too.
 
-The rows of snk_dma, snk_ntt, snk_auto and snk_bconv were synthesized from
+Before the margin, the rows of snk_dma, snk_ntt, snk_auto and snk_bconv were synthesized from
 the RTL of commit d93cdf8, which adds the streamed placement, by the targets
 of ``make synth`` on two cores of the shared build machine that test runs and
 other builds shared. The streamed placement widens every operand of a
@@ -122,9 +149,10 @@ of its row. The scratchpad parts were not synthesized again then.
 The crossbar part's timing step reads the netlist and both of the bank's
 timing models. It ran twice on the netlist of commit 7202818, with the same
 figures. Each run took 11.6 GB and 14 to 16 minutes of wall time, and the
-second, timed on its own, 937 s of CPU time. The timer's time grows much
-faster than the number of input ports that carry an input delay, and the part
-has 18,854 port bits.
+second, timed on its own, 937 s of CPU time. On the netlist of commit
+4d946bb it took 12.5 GB, 859 s of wall time and 590 s of CPU time. The
+timer's time grows much faster than the number of input ports that carry an
+input delay, and the part has 18,854 port bits.
 
 .. list-table:: Full build, pre-layout (ps)
    :header-rows: 1
@@ -133,7 +161,8 @@ has 18,854 port bits.
      - Commit
      - Cells
      - Macros
-     - Setup WC, estimate
+     - Margin
+     - Setup WC, estimate under the margin
      - Setup WC, STA
      - Hold WC, STA
      - Setup BC, STA
@@ -141,20 +170,22 @@ has 18,854 port bits.
      - CPU time (s)
      - Peak memory (MB)
    * - snk_cmd
-     - 25b80d9
-     - 41,019
+     - 4d946bb
+     - 41,075
      - 0
-     - 18
-     - 181.1
+     - 111
+     - 46
+     - 366.6
      - -34.7
-     - 648.5
+     - 731.6
      - -33.6
-     - 12.9
-     - 279
+     - 4.5
+     - 283
    * - snk_seq
      - 25b80d9
      - 409,329
      - 16
+     - 0
      - 5
      - 124.2
      - -80.0
@@ -163,64 +194,70 @@ has 18,854 port bits.
      - 238
      - 2,376
    * - snk_dma
-     - d93cdf8
-     - 148,810
+     - 4d946bb
+     - 148,350
      - 0
-     - 150
-     - 304.4
-     - -24.7
-     - 739.8
-     - -29.3
+     - 111
      - 55
-     - 857
+     - 344.5
+     - -25.8
+     - 756.7
+     - -29.9
+     - 23
+     - 853
    * - snk_spad_bank
-     - 7202818
-     - 21,202
+     - 4d946bb
+     - 21,208
      - 20
-     - 220
-     - 347.6
+     - 111
+     - 70
+     - 324.7
      - -27.1
-     - 926.1
+     - 918.0
      - -39.6
-     - 7.7
-     - 268
+     - 3.2
+     - 266
    * - snk_spad_port
-     - 7202818
-     - 16,835
+     - 4d946bb
+     - 16,833
      - 0
-     - 414
-     - 636.2
+     - 111
+     - 303
+     - 643.0
      - -25.0
      - 828.2
      - -29.8
-     - 3.7
-     - 139
+     - 1.6
+     - 140
    * - snk_spad_arb
-     - 7202818
-     - 2,488
+     - 4d946bb
+     - 2,661
      - 0
-     - 8
-     - 164.0
+     - 111
+     - 3
+     - 255.7
      - -26.7
-     - 500.8
+     - 555.8
      - -30.5
-     - 3.9
-     - 88
+     - 1.6
+     - 86
    * - snk_spad_xbar
-     - 7202818
-     - 674,274
+     - 4d946bb
+     - 677,096
      - 0
-     - 109
-     - 117.7
-     - -27.1
-     - 827.2
-     - -30.5
-     - 632
-     - 6,856
+     - 111
+     - 73
+     - 151.4
+     - -19.3
+     - 676.4
+     - -27.7
+     - 235
+     - 6,935
    * - snk_ntt
      - d93cdf8
      - 655,977
      - 168
+     - 0
      - 0
      - -2,799.6
      - -19.8
@@ -232,6 +269,7 @@ has 18,854 port bits.
      - 25b80d9
      - 595,290
      - 168
+     - 0
      - 10
      - -2,817.3
      - -27.0
@@ -240,20 +278,22 @@ has 18,854 port bits.
      - 301
      - 3,095
    * - snk_auto
-     - d93cdf8
-     - 78,157
+     - 4d946bb
+     - 78,106
      - 0
-     - 612
-     - 815.1
+     - 111
+     - 500
+     - 812.8
      - -46.0
      - 827.2
      - -39.2
-     - 34
-     - 519
+     - 15
+     - 488
    * - snk_bconv
      - d93cdf8
      - 567,456
      - 168
+     - 0
      - 2
      - -2,820.2
      - -19.3
@@ -262,19 +302,21 @@ has 18,854 port bits.
      - 296
      - 2,866
    * - snk_pwr
-     - 7202818
+     - 4d946bb
      - 490
      - 0
-     - 504
+     - 111
+     - 393
      - 635.1
      - -38.2
      - 732.3
      - -35.2
-     - 0.3
+     - 0.2
      - 80
 
 Every unit and part meets 450 MHz at the slow corner by the estimate, and the
-crossbar part by its STA too, with 117.7 ps at WC. The converter meets it with
+crossbar part by its STA too, with 151.4 ps at WC at commit 4d946bb (117.7 ps
+at commit 7202818, synthesized at margin 0). The converter meets it with
 2 ps to spare, against 6 ps at commit 987588e, before the accumulating
 conversion. At commit 7202818 it missed by 2 ps (571,804 cells), on a path
 from the table coefficient ``x2_coeff[20]`` to
@@ -290,9 +332,58 @@ operations of the MUL job, the lanes have 10 ps to spare on a path of the same
 kind. The margins of the datapath units are small because synthesis trades any
 spare time for area.
 
-The command unit has 18 ps to spare at commit 25b80d9, against 24 ps at commit
-7202818. Its latest path runs from the held descriptor (``job_desc[97]``) to
-the record header address (``header_addr[39]``).
+Under the margin every control unit and scratchpad part meets the clock with
+111 ps or more, as the table below shows. Synthesis works harder against the
+tighter target, so the command unit has 46 ps under the margin (157 ps against
+the clock) where it had 18 ps at margin 0 on commit 25b80d9, and its latest
+path has moved from the held descriptor (``job_desc[97]`` to
+``header_addr[39]``) to the record writer's address. The arbiter has the
+least room, 3 ps under the margin. It is combinational from its inputs to
+``grant`` and is timed alone between the SDC's 30% port budgets, so its
+figure measures those budgets rather than the grant path, whose segments are
+budgeted in the Grant path section below. The crossbar part, which holds the
+arbiter between the port queues and the launch registers, has 73 ps under
+the margin.
+
+.. list-table:: Latest paths under the margin, ``make synth`` at commit 4d946bb (ps)
+   :header-rows: 1
+
+   * - Unit
+     - Latest path
+     - Under the margin
+     - Against the clock
+   * - snk_cmd
+     - ``job_index[3]`` to ``rec_wr.req_addr[33]``
+     - 46
+     - 157
+   * - snk_dma
+     - ``u_pack.fill[8]`` to ``pwr.mem_active``
+     - 55
+     - 166
+   * - snk_auto
+     - ``r2_select[0][5]`` to ``r3_data[134]``
+     - 500
+     - 611
+   * - snk_pwr
+     - ``rst_n`` to ``pwr.bank_sleep[59]``
+     - 393
+     - 504
+   * - snk_spad_bank
+     - ``launch_valid[6]`` to ``g_half[1].data_q[986]``
+     - 70
+     - 181
+   * - snk_spad_port
+     - ``head_slot`` to ``head_data[2017]``
+     - 303
+     - 414
+   * - snk_spad_arb
+     - ``port_target[32]`` to ``grant[7]``
+     - 3
+     - 114
+   * - snk_spad_xbar
+     - ``g_port[7].u_port.entry_target[3]`` to ``g_port[2].u_port.entry_wait[10]``
+     - 73
+     - 184
 
 At commit 7202818 a build of the converter for speed (``SYNTH_GOAL=speed`` on
 its target) met the clock easily, at a period of 1,377 ps, but took 858,574
@@ -326,8 +417,8 @@ ps to spare, on a path from the layer setup to
 
 The mover drives its write data, strobes, last and read ready from registers
 now, so the path to ``m_axi_wdata`` that left it 3 ps at commit 496593c is
-gone. Its latest path runs from ``rst_n`` to the output ``pwr.mem_active``,
-with 150 ps to spare. At commit 7202818 it started at the unpacker's fill count
+gone. At margin 0 on commit d93cdf8 its latest path ran from ``rst_n`` to the
+output ``pwr.mem_active``, with 150 ps to spare. At commit 7202818 it started at the unpacker's fill count
 (``u_unpack.fill[11]``) and had 12 ps to spare.
 
 Earlier, at commit e65341b, the NTT unit missed by 163 ps, the lanes by 245 ps

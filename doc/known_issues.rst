@@ -89,11 +89,13 @@ Targets
        top-mul_accuracy, checked by ``dv/model/mul_accuracy.py``.
    * - Core clock, 450 MHz on ASAP7
      - no negative slack
-     - Met by the synthesis estimate of every unit on commits 25b80d9 (the
-       command unit, the sequencer and the lanes, which the MUL job changed)
-       and d93cdf8 (the others, whose netlists did not change), and of every
-       scratchpad part on commit 7202818 (``make synth``, figures in the
-       implementation document). The margins are thin in the NTT unit
+     - Met by the synthesis estimate of every unit (``make synth``, figures
+       in the implementation document). The command unit, the mover, the
+       automorphism unit, the power controller and every scratchpad part
+       were synthesized under the 111 ps setup margin on commit 4d946bb and
+       keep 111 ps or more against the clock. The sequencer and the lanes
+       are at margin 0 on commit 25b80d9, and the NTT unit and the converter
+       on commit d93cdf8. The margins are thin in the NTT unit
        (0 ps), the converter (2 ps) and the sequencer (5 ps, 36 ps before
        the MUL job), so another draw of the cells can miss. The converter missed by 2 ps before its multipliers' shared
        operands were registered once per group of eight lanes. The
@@ -108,7 +110,8 @@ Targets
        1,634 ps from a corner bank's ready to a launch register, 2,094 ps
        from it to the pop of a port queue, and 1,532 ps from a launch
        register to a corner half-bank's access and data registers, against
-       2,222 ps. The crossbar part's STA gives 117.7 ps of setup at WC.
+       2,222 ps. The crossbar part's STA gives 151.4 ps of setup at WC on
+       commit 4d946bb.
    * - Layout of the reduced build
      - every net routed, no DRC violation, no negative slack, routed netlist
        equal to the RTL
@@ -313,8 +316,9 @@ Weaknesses
   takes about 4.6 minutes of wall time for each corner.
 * Some full-build margins are thin by the synthesis estimate: the NTT unit
   0 ps and the converter 2 ps at commit d93cdf8, and the sequencer 5 ps and
-  the lanes 10 ps at commit 25b80d9. The
-  scratchpad parts were last synthesized at commit 7202818. The full build
+  the lanes 10 ps at commit 25b80d9, all at margin 0. Under the 111 ps
+  margin the arbiter part has 3 ps (114 ps against the clock) at commit
+  4d946bb, the least of the control units and scratchpad parts. The full build
   is not laid out, so these are not confirmed by a layout.
 * The random test (rows top-random-s* and top-red-random-s*) draws jobs at
   N = 2^12 only, to keep each row to a few minutes. Its draw is weighted by
