@@ -68,10 +68,11 @@
   endfunction
 
   // A keyed rotation sum that only streams: R = O = 9 on two digits has a key ring of 13
-  // entries, so the resident and spilled placements are not tried, and it runs in 3 groups
+  // entries, so the resident and spilled placements are not tried, and it runs in 3 groups.
+  // Three limbs and one special prime keep the run short, and the groups are the same as on more.
   task automatic ring13_case(input int unsigned seed, input int unsigned tag, output int handle);
     handle = new_case(seed);
-    setup_rotsum(handle, 4, 3, 2, 9, 9);
+    setup_rotsum(handle, 2, 1, 2, 9, 9);
     draw_rotations(handle, 9);
     case_set(handle, "tag", tag);
   endtask
@@ -164,7 +165,8 @@
     run_streamed(jobs, 30_000_000);
   endtask
 
-  // Rotation sums whose outputs meet their input (n = 5, k = 3, dnum 2)
+  // Rotation sums whose outputs meet their input, on dnum 2 with one special prime. The plans
+  // (groups, copy) are those of n = 5 and k = 3 at a third to a half of the cycles.
   task automatic test_stream_in_place();
     job_t jobs[$];
     job_t job;
@@ -174,10 +176,10 @@
     watchdog.set_budget(40_000_000, "stream_in_place");
     stream_memory();
 
-    // R = O = 5 in two groups of outputs with output 0 on the input: each group writes its own
-    // outputs, so the call copies its input first
+    // R = O = 5 on n = 5 in two groups of outputs with output 0 on the input: each group writes
+    // its own outputs, so the call copies its input first
     handle = new_case(seed_value * 41 + 1);
-    setup_rotsum(handle, 4, 3, 2, 5, 5);
+    setup_rotsum(handle, 4, 1, 2, 5, 5);
     draw_rotations(handle, 5);
     case_set(handle, "out_shift", 0);
     case_set(handle, "tag", 32'h5e1f_0001);
@@ -185,10 +187,10 @@
     expect_streamed(handle, "five outputs from the input in two groups");
     jobs.push_back(job);
 
-    // R = 8, O = 9 from the input in two groups of rotations: only the last group writes the
-    // outputs, limb by limb after reading the input, so there is no copy
+    // R = 8, O = 9 on n = 3 from the input in two groups of rotations: only the last group
+    // writes the outputs, limb by limb after reading the input, so there is no copy
     handle = new_case(seed_value * 41 + 2);
-    setup_rotsum(handle, 4, 3, 2, 8, 9);
+    setup_rotsum(handle, 2, 1, 2, 8, 9);
     draw_rotations(handle, 8);
     case_set(handle, "out_shift", 0);
     case_set(handle, "tag", 32'h5e1f_0002);
@@ -196,10 +198,10 @@
     expect_streamed(handle, "nine outputs from the input after ModDown");
     jobs.push_back(job);
 
-    // R = 6, O = 9 in one group with output 0 one limb past the input, which it meets at
-    // another address, so the call copies its input
+    // R = 6, O = 9 on n = 3 in one group with output 0 one limb past the input, which it meets
+    // at another address, so the call copies its input
     handle = new_case(seed_value * 41 + 3);
-    setup_rotsum(handle, 4, 3, 2, 6, 9);
+    setup_rotsum(handle, 2, 1, 2, 6, 9);
     draw_rotations(handle, 6);
     case_set(handle, "out_shift", limb);
     case_set(handle, "tag", 32'h5e1f_0003);
