@@ -23,7 +23,7 @@ lint-slang-%:
 	slang --top snk_top -Werror --error-limit=50 -f $(RTL_$*)
 
 # Unit and top-level tests, directed and random on fixed seeds, and the model checks.
-# CI runs the simulator's rows here and every Verilator row under make coverage.
+# CI runs every row here, the Verilator rows without the coverage counters.
 # The model checks run on one core, so CI runs them beside the rows with make -j2.
 TEST_SIMULATORS ?= sim verilator
 
