@@ -29,8 +29,8 @@ and 300 cycles after the error beat.
 
 The hang that top-random-fault-s111 found (a read error on a
 layer's input limb other than the last) is fixed in the mover's load and
-store units, and the rows top-layer_axi_error and top-red-layer_axi_error
-run that case directly.
+store units, and the rows top-red-layer_axi_error (in CI) and
+top-layer_axi_error (in ``make test-release``) run that case directly.
 
 Targets
 -------
