@@ -327,13 +327,13 @@
   endtask
 
   // Every workspace pool of a streamed call at once, with exactly its workspace and one beat
-  // less. R = 8, O = 9, n = 5, k = 3, dnum 2, output 0 one limb past the input: two groups of
-  // J = 4 after ModDown need 5 + 2*4*3 + 2*9*5 + (2*3 + 1*5) + 2*5 = 140 limbs.
+  // less. R = 8, O = 9, n = 3, k = 1, dnum 2, output 0 one limb past the input: two groups of
+  // J = 4 after ModDown need 3 + 2*4*1 + 2*9*3 + (2*1 + 1*3) + 2*3 = 76 limbs.
   task automatic test_stream_ws_size();
     job_t jobs[$];
     job_t job;
     int handle;
-    longint unsigned need = 140 * (1 << 12) * 9 / 2;
+    longint unsigned need = 76 * (1 << 12) * 9 / 2;
     longint unsigned sizes[2] = '{need, need - 64};
     int unsigned codes[2];
 
@@ -346,7 +346,7 @@
     set_enable(1);
     foreach (sizes[i]) begin
       handle = new_case(seed_value * 53 + i);
-      setup_rotsum(handle, 4, 3, 2, 8, 9);
+      setup_rotsum(handle, 2, 1, 2, 8, 9);
       draw_rotations(handle, 8);
       case_set(handle, "out_shift", (1 << 12) * 9 / 2);
       case_set(handle, "ws_size", sizes[i]);
