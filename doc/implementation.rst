@@ -1435,17 +1435,18 @@ every commit named, and only the expander checker gained a check (commit
 Continuous integration
 ----------------------
 
-CI runs ``.ci/run`` on a fresh clone: ``make lint``, ``make test`` with the
-simulator's rows, ``make elab``, ``make coverage`` with every Verilator row
-of ``dv/tests.txt``, ``make formal`` and ``make mutants``. It must pass within
-120 minutes on a machine with two cores, and we aim at 80. The script prints
-the wall and CPU time of each step, so every CI log shows where the time went.
+CI runs ``.ci/run`` on a fresh clone: ``make lint``, ``make test`` with
+every row of ``dv/tests.txt`` in both simulators, ``make elab``, ``make
+formal`` and ``make mutants``. It must pass within 120 minutes on a machine
+with two cores, and we aim at 70, so that the next features still fit. The
+script prints the wall and CPU time of each step, so every CI log shows
+where the time went.
 
 On two cores the wall time is about half the CPU time, because the test
-runner, the coverage run, the proofs and the mutants each keep both cores
-busy. We therefore cut CPU time and kept every test, row and check. A row of
-``make test-release`` only repeats the test of a CI row on another seed or in
-the other simulator, and the test documentation lists them. These cuts are in
+runner, the proofs and the mutants each keep both cores busy. We therefore
+cut CPU time and kept every check. A row leaves CI for ``make
+test-release`` only while a cheaper CI row runs the same test, and the test
+documentation names that row (section "Rows outside CI"). These cuts are in
 place, each measured on the row or build named:
 
 * Each simulator run gets one simulation thread and one compiler thread. The
@@ -1477,86 +1478,62 @@ place, each measured on the row or build named:
   changes (the reduced build's depthwise layer from 42 to 38 CPU-seconds).
 * ``make mutants`` takes the pass of each catching test in ``make test`` on
   the same tree instead of running it once more, which saves unit-expand's
-  79 CPU-seconds. In the run below the CI log in the top folder still counted
-  as a change of the checkout, so unit-expand ran again.
+  79 CPU-seconds.
 * The runner's record of CPU time per row (``dv/test_times.txt``) holds
   every row, so the longest start first and no long row is left to the end.
+* ``make coverage`` is run when a change is closed, and its figures are
+  recorded with that commit. CI runs the same Verilator rows in ``make
+  test`` without the coverage counters: the ten builds and 38 rows took
+  895 CPU-seconds that way in the run below (top-vl-all_limbs 97 instead of
+  299), where the coverage step had taken about 2,000.
+* The streamed rows top-red-stream_in_place, top-red-stream_abort,
+  top-red-stream_rd_error and top-red-stream_ws_size run their plans on three
+  to five limbs with one special prime, from 530, 157, 150 and 105
+  CPU-seconds in the runner's record to 62, 42, 39 and 37.
+* The rows top-rotsum, top-red-rotsum, top-conv, top-red-conv,
+  top-layer_axi_error, top-mul and top-mul_levels (952 CPU-seconds in the
+  record) run in ``make test-release``, because top-rotsum-random, the strict
+  rows and the reduced build's rows run their tests in CI.
 
 The runner's limit for one run is 1,500 CPU-seconds, not wall-clock
 seconds, with a wall-clock limit of four times that behind it. A loaded
 machine stretched unit-expand to 737 s of wall time for 241 CPU-seconds,
 which a 900 s wall-clock limit nearly cut off. The longest row is now
-``top-spill_special``, which took 573 CPU-seconds in the run below and 809 in
-an earlier run of the same commit on a busier machine. The limit was 900
+``top-spill_special``, which took 573 CPU-seconds in a CI run of commit
+054cebb and 809 in an earlier run of the same commit on a busier machine. The limit was 900
 CPU-seconds until then, and it was raised so that a slower or busier
 machine does not end that row.
 
-.. list-table:: ``.ci/run`` on commit 054cebb, two cores
+.. list-table:: ``.ci/run`` on commit 6e66f77, two cores
    :header-rows: 1
 
    * - Step
      - Wall time
      - CPU-seconds
    * - ``make lint``
-     - 12 s
-     - 17
+     - 22 s
+     - 15
    * - ``make test``
-     - 3,045 s
-     - 6,066
+     - 2,590 s
+     - 5,094
    * - ``make elab``
-     - 2 s
-     - 2
-   * - ``make coverage``
-     - 657 s
-     - 1,308
+     - 1 s
+     - 1
    * - ``make formal``
-     - 58 s
-     - 102
+     - 45 s
+     - 87
    * - ``make mutants``
-     - 259 s
-     - 513
+     - 501 s
+     - 969
    * - Whole run
-     - 4,051 s
-     - 8,007 in the six steps
+     - 3,180 s
+     - 6,166 in the five steps
 
-The run passed in 67.5 minutes on a fresh clone, pinned to two cores of the
-8-core build machine (``taskset -c 0,1``) while other jobs kept its load
-between 8 and 16. Of ``make test``'s time, 1,132 CPU-seconds went to the two
-rows of spilled calls with more than 2,048 workspace limbs
-(``top-spill_outputs`` and ``top-spill_special``), which had joined CI just
-before this run.
-
-On all eight cores, ``.ci/run`` on commit 67219c1, whose tests are those of
-054cebb, passed in 24.5 minutes (1,471 s) on a fresh clone while another
-job's simulations kept one to two cores busy. Its steps took 13 s for
-``make lint``, 923 s and 6,437 CPU-seconds for ``make test``, 2 s for ``make
-elab``, 384 s and 1,562 CPU-seconds for ``make coverage``, 32 s for ``make
-formal`` and 97 s and 516 CPU-seconds for ``make mutants``, 8,640
-CPU-seconds in all. The test runner's limit was 900 CPU-seconds a run in
-both runs.
-
-The streamed placement added rows to CI: the reduced build's streamed rows,
-a streamed seed of the random test, a 1x1 layer on every limb in
-top-red-all_limbs, top-stream_2p16 on the full build, two Verilator rows for
-coverage, and twenty mutants. ``.ci/run`` on commit 91e4afb, whose RTL and
-tests are the current ones, passed on a fresh clone on all eight cores of the
-shared machine in 31.4 minutes (1,881 s): 36 s for ``make lint``, 1,274 s
-and 7,676 CPU-seconds for ``make test``, 4 s for ``make elab``, 421 s and
-1,968 CPU-seconds for ``make coverage``, 36 s and 109 CPU-seconds for ``make
-formal`` and 111 s and 846 CPU-seconds for ``make mutants``, about 10,700
-CPU-seconds in all. On two cores the run was not repeated. From its
-CPU-seconds, about a third more than those of commit 054cebb, it should take
-about 90 minutes, under the limit of 120 but over the aim of 80.
-
-The MUL job added its directed rows on both builds, the two aim rows at
-N = 2^14 on the full build, three Verilator rows for coverage, MUL draws in
-the random test, a bounded proof of the lanes' tensor micro-ops and fourteen
-mutants. ``.ci/run`` on commit 4feb452 passed on a fresh clone on all eight
-cores in 43.6 minutes (2,616 s) while layout and simulation jobs of the same
-work kept the machine's load at 15 to 20: 14 s for ``make lint``, 1,505 s
-and 10,305 CPU-seconds for ``make test``, 3 s for ``make elab``, 456 s and
-2,241 CPU-seconds for ``make coverage``, 69 s and 170 CPU-seconds for
-``make formal`` and 594 s and 1,934 CPU-seconds for ``make mutants``, about
-14,700 CPU-seconds of user time in all. The load inflates these figures, so
-they are an upper bound. On two cores the run was not repeated, and from
-them it would take about two hours, at the limit.
+The run passed in 53 minutes on a fresh clone with an empty home folder,
+pinned to two cores of the 8-core build machine (``taskset -c 0,1``) while
+other jobs ran on the other cores. Its ``make test`` ran 191 rows from 44
+builds, 2 of them known failures. The same run of commit 3ab0664, before
+these cuts, took 104 minutes and 12,310 CPU-seconds, of which ``make
+coverage`` took 17 minutes. Part of that difference is the machine's load,
+which was not the same in the two runs (``make mutants`` ran the same
+mutants in 15 minutes then and 8 now).

@@ -155,17 +155,11 @@ whole-block layout.
 Weaknesses
 ----------
 
-* CI took 43.6 minutes on eight cores of the shared machine (``.ci/run`` on
-  commit 4feb452, while layout and simulation jobs of other work kept the
-  load at 15 to 20), over its aim of half an hour. It took 31.4 minutes
-  before the MUL rows joined it (commit 91e4afb, on a quieter machine). The
-  run used about 15,000 CPU-seconds, 10,305 of them in ``make test``, where
-  the last run before the MUL job used 10,700 in all. A run on two cores
-  was not repeated. From these CPU-seconds, taken on a loaded machine, it
-  would take about two hours there, which is at the 120-minute limit and
-  over the aim of 80, so a two-core CI machine may not land it. The MUL
-  rows add about 1,700 CPU-seconds to ``make test`` and 460 to ``make
-  coverage`` (implementation document, section "Continuous integration").
+* ``make coverage`` no longer runs in CI, which took 53 minutes on two
+  cores on commit 6e66f77 (implementation document, section "Continuous
+  integration"). CI still builds and runs every Verilator row, but a change
+  that lowers line, branch or cover-point coverage is found only when the
+  change is closed and the coverage target is run.
 * The streamed placement's largest cases run only outside CI. The rotation
   sum, the layer with one keyed call and the layer with a keyed call of every
   kind at N = 2^16 on 32 limbs are make targets (``make stream-rotsum``,
