@@ -225,6 +225,55 @@
     end
   endtask
 
+  // Read bursts of the running job in flight on the port, counted from their AR handshake to
+  // their last beat while job_watch is set, and its write bursts. Ring fetches and records are
+  // left out. The IDs are all 0, so bursts complete in order. reads_low keeps the fewest in
+  // flight since a test last set it.
+  bit job_watch = 0;
+  int unsigned job_reads_in_flight = 0;
+  int unsigned job_read_bursts = 0;
+  int unsigned job_write_bursts = 0;
+  longint unsigned job_read_addr = 0;
+  int unsigned reads_low = 0;
+
+  task automatic watch_job_traffic();
+    bit job_burst[$];
+    job_reads_in_flight = 0;
+    job_read_bursts = 0;
+    job_write_bursts = 0;
+    while (job_watch) begin
+      @(posedge clk_free);
+      if (m_axi_arvalid === 1'b1 && m_axi_arready === 1'b1) begin
+        job_burst.push_back(!(m_axi_araddr >= RingBase && m_axi_araddr < RingBase + 64 * ring_size));
+        if (job_burst[$]) begin
+          job_reads_in_flight++;
+          job_read_bursts++;
+          job_read_addr = m_axi_araddr;
+        end
+      end
+      if (m_axi_rvalid === 1'b1 && m_axi_rready === 1'b1 && m_axi_rlast === 1'b1)
+        if (job_burst.size() != 0 && job_burst.pop_front()) job_reads_in_flight--;
+      if (job_reads_in_flight < reads_low) reads_low = job_reads_in_flight;
+      if (m_axi_awvalid === 1'b1 && m_axi_awready === 1'b1 &&
+          !(m_axi_awaddr >= RecordBase && m_axi_awaddr < RecordBase + 64 * ring_size))
+        job_write_bursts++;
+    end
+  endtask
+
+  // Waits for a new read burst of the running job that leaves at least the given number in
+  // flight, or for its record
+  task automatic wait_job_reads(input job_t job, input int unsigned wanted, input longint unsigned limit,
+                                output bit seen);
+    int unsigned bursts = job_read_bursts;
+    longint unsigned record = RecordBase + 64 * job.ring_index + constant("REC_VALID");
+    seen = 0;
+    for (longint unsigned waited = 0; waited < limit && !seen; waited++) begin
+      @(posedge clk_free);
+      if (job_read_bursts != bursts && job_reads_in_flight >= wanted) seen = 1;
+      else if (snk_tb_mem_byte(record) != 0) break;
+    end
+  endtask
+
   // Abort after the running job's first workspace store, with two jobs queued
   task automatic test_stream_abort();
     record_t record;
@@ -232,7 +281,13 @@
     job_t job;
     int handle;
     bit seen;
+    int unsigned wanted;
     int unsigned outstanding;
+    longint unsigned stored;
+    longint unsigned landed;
+    longint unsigned read_addr;
+    int unsigned reads_at_record;
+    int unsigned writes_at_record;
 
     watchdog.set_budget(40_000_000, "stream_abort");
     mem.set_latency(120, 60);
@@ -250,19 +305,43 @@
     host.write_reg("IRQ_ENABLE", host.field_value("IRQ.DONE", 1) | host.field_value("IRQ.ERROR", 1));
     foreach (jobs[i]) poison_apart(jobs[i]);
     foreach (jobs[i]) post_job(jobs[i]);
+    job_watch = 1;
+    fork
+      watch_job_traffic();
+    join_none
     set_enable(1);
     doorbell();
     wait_workspace_write(jobs[0], 20_000_000, seen);
     if (!seen) fail("test_stream_abort", "the running job wrote nothing to its workspace");
+    stored = mem.cycle;
     cycles(random.range(0, 3000));
-    outstanding = mem.reads_outstanding;
-    host.write_reg("CTRL", constant_field("CTRL.ENABLE") | constant_field("CTRL.ABORT"));
-    note("test_stream_abort", $sformatf("abort written with %0d reads outstanding", outstanding));
 
-    // The job streams three groups, so it cannot have finished a few thousand cycles after its
-    // first store
+    // Write the abort once 8 to 16 reads of the job are in flight, just after it issues one.
+    // That read stays in flight for the read latency (120 cycles and more), longer than the
+    // register write takes.
+    wanted = random.range(MaxReadBursts / 4, MaxReadBursts / 2);
+    wait_job_reads(jobs[0], wanted, 2_000_000, seen);
+    if (!seen)
+      fail("test_stream_abort", $sformatf("the running job never had %0d reads in flight after its first store",
+                                          wanted));
+    outstanding = job_reads_in_flight;
+    reads_low = outstanding;
+    landed = mem.cycle;
+    read_addr = job_read_addr;
+    host.write_reg("CTRL", constant_field("CTRL.ENABLE") | constant_field("CTRL.ABORT"));
+    note("test_stream_abort", $sformatf(
+         "abort written %0d cycles after the first workspace store and a read at %h, %0d reads in flight (%0d or more up to the write response)",
+         landed - stored, read_addr, outstanding, reads_low));
+
+    // A job with a read in flight has not finished, so the abort must stop it
+    if (reads_low == 0)
+      fail("test_stream_abort", "no read of the job was in flight while the abort was written, so the case is not reached");
     expect_record(jobs[0].tag, constant("ERR_ABORT"), 2_000_000, record);
     expect_quiet("test_stream_abort");
+    if (job_reads_in_flight != 0)
+      fail("test_stream_abort", $sformatf("%0d reads of the job in flight at its record", job_reads_in_flight));
+    reads_at_record = job_read_bursts;
+    writes_at_record = job_write_bursts;
     for (int i = 1; i < 3; i++) expect_record(jobs[i].tag, constant("ERR_CANCELLED"), 2000, record);
     wait_status("STATUS.HALTED", 1, 2000);
     expect_halted(constant("ERR_ABORT"));
@@ -270,6 +349,12 @@
     wait_irq(100);
     service_irq(host.field_value("IRQ.ERROR", 1) | host.field_value("IRQ.DONE", 1));
     clear_error();
+
+    // Nothing but records may follow the aborted job's record while the engine is halted
+    if (job_read_bursts != reads_at_record || job_write_bursts != writes_at_record)
+      fail("test_stream_abort", $sformatf("%0d reads and %0d writes issued after the aborted job's record",
+                                          job_read_bursts - reads_at_record, job_write_bursts - writes_at_record));
+    job_watch = 0;
 
     // A cancelled job then streams cleanly
     stream_memory();
