@@ -46,6 +46,10 @@ module snk_ks_stream_group
   logic [AxiAddrW-1:0] key_limb_next;
   logic [AxiAddrW-1:0] weight_limb_next;
   logic [AxiAddrW-1:0] input_limb_next;
+  logic [AxiAddrW-1:0] group_weight_step;
+  logic [AxiAddrW-1:0] group_rot_step;
+  logic [AxiAddrW-1:0] group_first_weight;
+  logic [AxiAddrW-1:0] group_first_rot;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -67,12 +71,16 @@ module snk_ks_stream_group
       input_limb_offset <= '0;
       group_weight_base <= '0;
       group_rot_offset <= '0;
+      group_first_weight <= '0;
+      group_first_rot <= '0;
     end else begin
       case (state)
         StIdle: begin
           if (start) begin
             group <= '0;
             group_first <= '0;
+            group_first_weight <= '0;
+            group_first_rot <= '0;
             first_keyed_group <= (cfg.has_keyed && !cfg.after) ? '0 : CountW'(MaxRotations);
             last_keyed_group <= '0;
           end
@@ -83,9 +91,13 @@ module snk_ks_stream_group
           if (!cfg.after) begin
             last_keyed_group <= cfg.groups - 1'b1;
             group_first <= '0;
+            group_first_weight <= '0;
+            group_first_rot <= '0;
           end else begin
             group <= group + 1'b1;
             group_first <= group_first + cfg.group_size;
+            group_first_weight <= group_first_weight + group_weight_step;
+            group_first_rot <= group_first_rot + group_rot_step;
             if (cfg.has_keyed && cfg.first_keyed >= group_first &&
                 cfg.first_keyed < group_first + cfg.group_size && group <= first_keyed_group) begin
               first_keyed_group <= group;
@@ -97,14 +109,16 @@ module snk_ks_stream_group
             if (group == cfg.groups - 1'b1) begin
               group <= '0;
               group_first <= '0;
+              group_first_weight <= '0;
+              group_first_rot <= '0;
             end
           end
         end
 
         // First position of a group: special limbs only when the group has a key
         StGroup: begin
-          group_weight_base <= cfg.weight_addr + addr_times(cfg.weight_out_stride, group_first);
-          group_rot_offset <= addr_times(cfg.weight_rot_stride, group_first);
+          group_weight_base <= cfg.weight_addr + group_first_weight;
+          group_rot_offset <= group_first_rot;
           own_digit <= '0;
           own_offset <= '0;
           digit_own <= '0;
@@ -158,6 +172,8 @@ module snk_ks_stream_group
           if (flags.last_position) begin
             group <= group + 1'b1;
             group_first <= group_first + cfg.group_size;
+            group_first_weight <= group_first_weight + group_weight_step;
+            group_first_rot <= group_first_rot + group_rot_step;
           end
         end
 
@@ -184,6 +200,14 @@ module snk_ks_stream_group
     key_limb_next <= key_limb_offset + cfg.limb_bytes;
     weight_limb_next <= weight_limb_offset + cfg.limb_bytes;
     input_limb_next <= input_limb_offset + cfg.limb_bytes;
+  end
+
+  // The weight and rotation offsets of group_first step with it, so no
+  // product of group_first is taken on the way to StGroup. The steps come
+  // from call fields that have settled at least three cycles before start.
+  always_ff @(posedge clk) begin
+    group_weight_step <= addr_times(cfg.weight_out_stride, cfg.group_size);
+    group_rot_step <= addr_times(cfg.weight_rot_stride, cfg.group_size);
   end
 
 endmodule
