@@ -534,6 +534,19 @@ MUL job in 494,388 cycles).
      - 19
      - ``g_lane[21].g_follow.u_modmul.s1_lo[0]`` to
        ``g_lane[21].g_follow.u_modmul.s2_x[33]``
+   * - snk_seq
+     - 2816bc1
+     - 409,688
+     - 60,558.9
+     - -110
+     - ``u_expand.u_ks_stream.u_group.group_first[0]`` to
+       ``u_expand.u_ks_stream.u_group.group_weight_base[39]``
+   * - snk_seq
+     - 3a67bc7
+     - 413,134
+     - 60,804.1
+     - 11
+     - ``u_expand.u_setup.cfg[161]`` to ``u_expand.s1_emit_uop[39]``
 
 The latest paths that remain lie inside one multiplier or one group of eight
 lanes. The table below gives the figures without the margin.
@@ -565,6 +578,31 @@ lanes. The table below gives the figures without the margin.
      - ``u_expand.u_layer.log_groups[3]`` to
        ``u_expand.s1_emit_uop[39]``
      - 5
+
+The sequencer missed the margin by 110 ps at commit 2816bc1 (409,688 cells).
+Its latest path ran from the first rotation of a streamed group
+(``u_expand.u_ks_stream.u_group.group_first[0]``) through its product with
+the weight stride, and the add of the weight address, into
+``group_weight_base[39]``. ``group_rot_offset`` took the same kind of product.
+We now step the weight and rotation offsets of ``group_first`` whenever it
+steps, by the stride times the group size (``group_first_weight`` and
+``group_first_rot`` in ``snk_ks_stream_group``, commit 3a67bc7). The two steps
+are registered from the call shape (``group_weight_step`` and
+``group_rot_step``), which has settled at least three cycles before the call
+starts, so no micro-op or cycle moves. At commit 3a67bc7 the sequencer meets
+the clock under the margin with 11 ps to spare (122 ps against the clock,
+413,134 cells). Its latest path runs from the setup's call shape
+(``u_expand.u_setup.cfg[161]``) to ``u_expand.s1_emit_uop[39]``. Before the
+change, the path report of the estimate gave the next paths into
+``u_expand.u_ks.u_rot.key_addr[38]`` (104 ps short) and
+``u_expand.s1_mem_offset[39]`` (99 ps short). Synthesis built them anew with
+the rest of the unit, and they now have at least 33 ps to spare with no
+change of their own. The rows unit-expand, unit-expand-64,
+unit-expand-stream, unit-expand-stream-2p14, unit-plan, top-red-rotsum,
+top-red-stream_layer, top-red-stream_in_place, top-red-mul_capacity,
+top-red-conv, top-mul_perf and top-keystream print the same logs, byte for
+byte, at commit 3a67bc7 as at commit 2816bc1, and the rows unit-expand-vl,
+unit-expand-stream-vl and unit-plan-vl differ only in their run times.
 
 Full-build scratchpad in parts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
