@@ -292,7 +292,7 @@
   // and a second one takes the first one's product. They draw from a stream of their own, so
   // every seed keeps the draws of its earlier jobs and its memory. When an earlier job will not
   // complete, the ring stops there, so the MUL jobs then take their own input and run as a
-  // second batch. The fault seeds draw none.
+  // second batch.
   function automatic void draw_mul_jobs(inout draw_t draws[$], input bit ring_completes);
     snk_rand main_stream = random;
     draw_t none;
@@ -478,23 +478,26 @@
     end
 
     // MUL jobs, queued behind the others when all of those complete, otherwise in a batch of
-    // their own after the stop
-    if (!$test$plusargs("FAULTS")) begin
+    // their own after the stop. A fault run posts what is left after every stop by itself, so
+    // there they stay in the one list.
+    begin
       bit ring_completes = 1;
+      bit apart;
       int first_mul = draws.size();
       foreach (jobs[i]) ring_completes &= snk_model_expect_status(jobs[i].handle) == constant("ERR_NONE");
       draw_mul_jobs(draws, ring_completes);
+      apart = !ring_completes && !$test$plusargs("FAULTS");
       for (int i = first_mul; i < draws.size(); i++) begin
         note("test_random", {draw_text(i, draws[i]), ring_completes ? "" : " | second batch"});
         handle = new_case(seed_value * 31 + i);
         setup_draw(handle, draws[i]);
         if (draws[i].after >= 0)
-          case_set(handle, "after", (draws[i].after < first_mul || ring_completes) ? jobs[draws[i].after].handle :
+          case_set(handle, "after", (draws[i].after < first_mul || !apart) ? jobs[draws[i].after].handle :
                                     mul_jobs[draws[i].after - first_mul].handle);
         case_set(handle, "tag", 32'h7a4d_0000 + i);
         if (!load_case(handle, CaseBase + i * CaseSpacing, job)) return;
-        if (ring_completes) jobs.push_back(job);
-        else mul_jobs.push_back(job);
+        if (apart) mul_jobs.push_back(job);
+        else jobs.push_back(job);
         note("test_random", $sformatf("job %0d: the model expects %s", i,
                                       code_name(snk_model_expect_status(handle))));
         streamed_jobs += snk_model_streamed_calls(handle) > 0;

@@ -76,8 +76,8 @@
                         fault.field == "DESC_ROTSUM_W_STRIDE") ? 4 : 5;
     fault.low_bits = random.range(1, 63);
 
-    // A ROTSUM's mask field must be zero, and DESC is checked before ALIGN
-    fault.code = (job.op == constant("OP_ROTSUM") && fault.field == "DESC_MASK") ?
+    // The mask field of a ROTSUM or MUL must be zero, and DESC is checked before ALIGN
+    fault.code = (job.op inside {constant("OP_ROTSUM"), DescOpMul} && fault.field == "DESC_MASK") ?
         constant("ERR_DESC") : constant("ERR_ALIGN");
     fault.text = $sformatf("%s with low bits %02h", fault.field, fault.low_bits);
   endfunction
@@ -91,17 +91,25 @@
     fault.good_word = entry_word(job, fault.entry);
 
     // A rotation sum takes any odd element below 2N as its own, so an entry with no key
-    // (rotation by 0) is made even or too large rather than another valid element
-    kind = random.range(0, 2);
+    // (rotation by 0) is made even or too large rather than another valid element. A MUL
+    // entry may also lose its RELIN mark.
+    kind = random.range(0, (job.op == DescOpMul) ? 3 : 2);
     if (kind == 0 && job.op == constant("OP_ROTSUM") && fault.good_word == 1) kind = 1;
     case (kind)
       0: fault.bad_word = other_element(fault.good_word);
       1: fault.bad_word = fault.good_word + 1;
-      default: fault.bad_word = fault.good_word + two_n;
+      2: fault.bad_word = fault.good_word + two_n;
+      default: begin
+        fault.addr += constant("KEYDIR_FLAGS");
+        fault.good_word = mem_read32(fault.addr);
+        fault.bad_word = fault.good_word & ~constant("KEYDIR_FLAG_RELIN");
+      end
     endcase
     fault.code = snk_model_expect_keydir(job.handle, fault.entry);
-    fault.text = $sformatf("directory entry %0d element %0d instead of %0d", fault.entry,
-                           fault.bad_word, fault.good_word);
+    fault.text = (kind == 3) ?
+        $sformatf("directory entry %0d with its RELIN mark cleared", fault.entry) :
+        $sformatf("directory entry %0d element %0d instead of %0d", fault.entry, fault.bad_word,
+                  fault.good_word);
   endfunction
 
   function automatic void draw_key_header(inout fault_t fault, input job_t job,
@@ -121,6 +129,15 @@
     fault.code = snk_model_expect_keydir(job.handle, fault.entry);
     fault.text = $sformatf("key header at %h element %0d instead of %0d (first named by entry %0d)",
                            key, fault.bad_word, fault.good_word, fault.entry);
+
+    // The relinearization key may lose its RELIN mark instead, in the word that holds the flags
+    if (job.op == DescOpMul && random.chance(50)) begin
+      int unsigned shift = 8 * (constant("KEY_FLAGS") % 4);
+      fault.addr = key + constant("KEY_FLAGS") - constant("KEY_FLAGS") % 4;
+      fault.good_word = mem_read32(fault.addr);
+      fault.bad_word = fault.good_word & ~(constant("KEY_FLAG_RELIN") << shift);
+      fault.text = $sformatf("key header at %h with its RELIN mark cleared", key);
+    end
   endfunction
 
   // A beat that the job must read: input ciphertext, key directory, a key header, or a
@@ -164,6 +181,65 @@
         beats = 1 + (level + 1) * RandomLimbBytes / 64;
         fault.addr = base + 64 * random.range(0, beats - 1);
         fault.text = "weight";
+      end
+    endcase
+    fault.code = constant("ERR_AXI_RD");
+    fault.text = $sformatf("%s on a read of the %s beat at %h",
+                           fault.decode_error ? "DECERR" : "SLVERR", fault.text, fault.addr);
+  endfunction
+
+  // A beat that a MUL must read at its level, the lower of its inputs' levels: the header or a
+  // limb of A or B, its directory entry, or the header or a limb of the relinearization key in
+  // a digit that the level needs
+  function automatic void draw_mul_read(inout fault_t fault, input job_t job, input draw_t draw);
+    int unsigned level_a = input_level(draw);
+    int unsigned level_b = (draw.square || draw.level_b < 0) ? level_a : draw.level_b;
+    int unsigned level = (level_a < level_b) ? level_a : level_b;
+    int unsigned alpha = (draw.top + draw.dnum) / draw.dnum;
+    int unsigned digits = (level + alpha) / alpha;
+    int unsigned limb_beats = RandomLimbBytes / 64;
+    longint unsigned key = entry_key(job, 0);
+    longint unsigned base;
+    int unsigned own_level;
+    int unsigned limb;
+    int unsigned region;
+    fault.kind = FaultRead;
+    fault.decode_error = random.chance(50);
+    do region = random.range(0, 4); while (region == 1 && draw.square);
+    case (region)
+      0, 1: begin
+        base = snk_model_addr(job.handle, (region == 0) ? "ct_in" : "ct_b");
+        own_level = (region == 0) ? level_a : level_b;
+        if (random.chance(20)) begin
+          fault.addr = base;
+          fault.text = (region == 0) ? "A header" : "B header";
+        end else begin
+          int unsigned poly = random.range(0, 1);
+          limb = random.range(0, level);
+          fault.addr = base + 64 + (poly * (own_level + 1) + limb) * RandomLimbBytes +
+              64 * random.range(0, limb_beats - 1);
+          fault.text = $sformatf("%s c%0d limb %0d", (region == 0) ? "A" : "B", poly, limb);
+        end
+      end
+      2: begin
+        fault.addr = snk_model_addr(job.handle, "keydir");
+        fault.text = "key directory";
+      end
+      3: begin
+        fault.addr = key;
+        fault.text = "relinearization key header";
+      end
+      default: begin
+        int unsigned digit = random.range(0, digits - 1);
+        int unsigned poly = random.range(0, 1);
+        int unsigned index = random.range(0, level + draw.special);
+        int unsigned primes = draw.top + 1 + draw.special;
+        limb = (index <= level) ? index : draw.top + 1 + index - (level + 1);
+        fault.addr = key + 64 + ((2 * digit + poly) * primes + limb) * RandomLimbBytes +
+            64 * random.range(0, limb_beats - 1);
+        fault.text = $sformatf("relinearization key digit %0d %s %s %0d", digit, poly ? "a" : "b",
+                               (index <= level) ? "Q limb" : "special limb",
+                               (index <= level) ? index : index - (level + 1));
       end
     endcase
     fault.code = constant("ERR_AXI_RD");
@@ -225,7 +301,10 @@
       FaultAlign: draw_align(fault, job);
       FaultEntry: draw_entry(fault, job, entries);
       FaultKeyHeader: draw_key_header(fault, job, keyed);
-      FaultRead: draw_read(fault, job, draw, entries, keyed);
+      FaultRead: begin
+        if (job.op == DescOpMul) draw_mul_read(fault, job, draw);
+        else draw_read(fault, job, draw, entries, keyed);
+      end
       FaultWrite: draw_write(fault, job);
       FaultRecord: begin
         fault.kind = FaultRecord;
@@ -244,11 +323,18 @@
     endcase
   endfunction
 
-  // One job in four carries a fault, and a seed that draws none puts one on a drawn job.
-  // Jobs that read the output of a job that fails by itself never run, so they get none.
+  function automatic bit fault_drawn();
+    foreach (faults[i]) if (faults[i].kind != FaultNone) return 1;
+    return 0;
+  endfunction
+
+  // One job in four carries a fault, and a seed that draws none puts one on a drawn layer or
+  // rotation sum. Jobs that read the output of a job that fails by itself never run, so they
+  // get none. The MUL jobs draw theirs last, so every seed keeps the faults of its other jobs.
   function automatic void draw_faults();
     bit runnable[$];
     int candidates[$];
+    int mul_candidates[$];
     fault_t none;
     none.kind = FaultNone;
     faults.delete();
@@ -259,16 +345,19 @@
       runnable.push_back(input_comes);
       faults.push_back(none);
       faults[i].code = snk_model_expect_status(fault_jobs[i].handle);
-      if (runnable[i]) candidates.push_back(i);
+      if (!runnable[i]) continue;
+      if (fault_draws[i].op == DescOpMul) mul_candidates.push_back(i);
+      else candidates.push_back(i);
     end
     foreach (candidates[i]) begin
       if (random.chance(FaultShare)) draw_fault(candidates[i], faults[candidates[i]]);
     end
-    foreach (faults[i]) if (faults[i].kind != FaultNone) return;
-    for (int attempt = 0; attempt < 8 && candidates.size() != 0; attempt++) begin
+    for (int attempt = 0; attempt < 8 && candidates.size() != 0 && !fault_drawn(); attempt++) begin
       int pick = candidates[random.range(0, candidates.size() - 1)];
       draw_fault(pick, faults[pick]);
-      if (faults[pick].kind != FaultNone) return;
+    end
+    foreach (mul_candidates[i]) begin
+      if (random.chance(FaultShare)) draw_fault(mul_candidates[i], faults[mul_candidates[i]]);
     end
   endfunction
 
