@@ -213,9 +213,12 @@ Weaknesses
   region, so each store of the tensor object waits for the one before it to
   retire. A 12-limb pre-pass at 2^12 emits its micro-ops in about 27,800 of
   its job's 1.10 M cycles.
-* The random test's fault seeds draw no MUL job, so no drawn fault lands on
-  a MUL. The directed rows cover the abort, the read errors, the KEYDIR
-  cases and a reset of a MUL.
+* The random test's fault seeds draw MUL jobs. In CI they put a KEYDIR (the
+  RELIN mark cleared in the relinearization key's header), a read error on
+  B and an abort on a MUL, and ``make test-release`` adds a read error on a
+  key limb, a directory entry with g = 2, a write error and a lost record.
+  No seed draws the DESC of a MUL's mask field, which the directed row
+  mul_errors covers.
 * The engine does not check whether an object of a job lies over its
   workspace. The interface document states that the outputs are then
   undefined, and no test places objects there.
@@ -323,7 +326,7 @@ Weaknesses
   top-red-random-fault-s*) draw ALIGN, KEYDIR, bus errors and aborts, one
   fault on about one job in four. They draw no fault on a ring fetch, the
   context or its conversion tables, a layer's weights or masks, or the
-  workspace, and no DESC from a context header. A read error goes only on a
+  workspace (a streamed MUL's pools included), and no DESC from a context header. A read error goes only on a
   beat that the job must read. An abort is aimed at a drawn cycle, not at a
   drawn micro-op. The row top-red-abort_complete aims aborts at every cycle
   from 11 before to 8 after a job's header write, which covers the cycle in
