@@ -55,6 +55,7 @@ rtl/snk_rescale.sv
 rtl/snk_seq_mul.sv
 rtl/snk_seq.sv
 rtl/snk_seq_dispatch.sv
+rtl/snk_seq_expand_call.sv
 rtl/snk_seq_expand.sv
 rtl/snk_seq_expand_setup.sv
 rtl/snk_seq_layer.sv

@@ -1,11 +1,12 @@
 // Expander of the sequencer. For each job the setup walks the control reads
-// and fills the prime table, the key directory and the level constants, the
-// plan places every buffer in the scratchpad, and the key-switch and rescale
-// sub-expanders then write one in-order micro-op stream. A layer runs as a
-// series of such calls that the layer walker hands out, each with its own
-// setup and plan, and a MUL as one call whose streamed key switch follows a
-// tensor pre-pass. A unit error or an abort stops expansion, flushes the
-// pending queues and completes the job once the core is idle.
+// and fills the prime table, the key directory and the level constants, and
+// the plan places every buffer in the scratchpad. A layer runs as a series of
+// such calls that the layer walker hands out, each with its own setup and
+// plan, and a MUL as one call whose streamed key switch follows a tensor
+// pre-pass. The call control then runs the sub-expanders of each call, which
+// write one in-order micro-op stream. A unit error or an abort stops
+// expansion, flushes the pending queues and completes the job once the core
+// is idle.
 module snk_seq_expand
   import snk_pkg::*;
   import snk_seq_expand_pkg::*;
@@ -22,27 +23,6 @@ module snk_seq_expand
     snk_mem_rd_if.client rd,
     snk_seq_if.expander seq
 );
-
-  localparam int unsigned FifoDepth = 4;
-  localparam int unsigned FifoPtrW = 2;
-
-  typedef enum logic [3:0] {
-    ExIdle,
-    ExSetup,
-    ExPlan,
-    ExMul,
-    ExKs,
-    ExRescale,
-    ExLayer,
-    ExCall,
-    ExCallSetup,
-    ExAdd,
-    ExCallDrain,
-    ExDrain,
-    ExStop,
-    ExStopWait,
-    ExDone
-  } ex_state_e;
 
   ex_state_e                 state;
   logic      [   JobIdW-1:0] job_id;
@@ -83,21 +63,21 @@ module snk_seq_expand
   assign setup_failed = (state == ExSetup || state == ExCallSetup) && setup_error != ERR_NONE;
 
   // Layer walker
-  logic                     walk_start;
-  logic                     walk_ready;
-  err_e                     walk_error;
-  logic                     walk_advance;
-  call_kind_e               call_kind;
-  call_t                    call;
-  logic                     kernel_call;
-  logic                     first_mask_call;
-  logic                     call_start;
-  logic                     expect_request;
-  logic       [DirIdxW-1:0] expect_index;
-  logic                     expect_valid;
-  logic       [GaloisW-1:0] expect_galois;
-  logic      [AxiAddrW-1:0] layer_ws_used;
-  logic                     plan_stream;
+  logic                      walk_start;
+  logic                      walk_ready;
+  err_e                      walk_error;
+  logic                      walk_advance;
+  call_kind_e                call_kind;
+  call_t                     call;
+  logic                      kernel_call;
+  logic                      first_mask_call;
+  logic                      call_start;
+  logic                      expect_request;
+  logic       [ DirIdxW-1:0] expect_index;
+  logic                      expect_valid;
+  logic       [ GaloisW-1:0] expect_galois;
+  logic       [AxiAddrW-1:0] layer_ws_used;
+  logic                      plan_stream;
 
   assign walk_start = (state == ExSetup) && setup_done && setup_error == ERR_NONE &&
       !stop_pending && layer;
@@ -166,41 +146,41 @@ module snk_seq_expand
   );
 
   // Plan
-  logic                plan_start;
-  logic                plan_done;
-  logic                plan_fits;
-  logic                plan_spill;
-  logic                plan_spill_out;
-  logic [  CountW-1:0] plan_group_size;
-  logic [  CountW-1:0] plan_groups;
-  logic [  CountW-1:0] plan_down_targets;
-  logic                plan_second_buffer;
-  logic                plan_copy_input;
-  logic [ WsLimbW-1:0] stream_limbs;
-  logic [ WsLimbW-1:0] acc_offset;
-  logic [ WsLimbW-1:0] out_offset;
-  logic [ WsLimbW-1:0] digit_offset;
-  logic [ WsLimbW-1:0] copy_offset;
-  logic [ WsLimbW-1:0] mul_offset;
-  logic [AxiAddrW-1:0] ws_acc_addr;
-  logic [AxiAddrW-1:0] ws_digit_addr;
-  logic [AxiAddrW-1:0] ws_copy_addr;
-  logic [AxiAddrW-1:0] ws_mul_addr;
-  logic [AxiAddrW-1:0] stream_bytes;
-  logic                overlap_done;
-  logic                input_meets;
-  logic                input_meets_elsewhere;
-  logic [        15:0] out_limbs;
-  logic [AxiAddrW-1:0] out_spill_addr;
-  logic                plan_ok;
-  logic [SpadRowW-1:0] base_row         [NumPools];
-  logic                packed_tables;
-  logic [        15:0] spill_limbs;
-  logic [AxiAddrW-1:0] spill_bytes;
-  logic [AxiAddrW-1:0] ws_base;
-  logic [AxiAddrW-1:0] ws_room;
-  logic [AxiAddrW-1:0] spill_addr;
-  job_cfg_t            run_cfg;
+  logic                    plan_start;
+  logic                    plan_done;
+  logic                    plan_fits;
+  logic                    plan_spill;
+  logic                    plan_spill_out;
+  logic     [  CountW-1:0] plan_group_size;
+  logic     [  CountW-1:0] plan_groups;
+  logic     [  CountW-1:0] plan_down_targets;
+  logic                    plan_second_buffer;
+  logic                    plan_copy_input;
+  logic     [ WsLimbW-1:0] stream_limbs;
+  logic     [ WsLimbW-1:0] acc_offset;
+  logic     [ WsLimbW-1:0] out_offset;
+  logic     [ WsLimbW-1:0] digit_offset;
+  logic     [ WsLimbW-1:0] copy_offset;
+  logic     [ WsLimbW-1:0] mul_offset;
+  logic     [AxiAddrW-1:0] ws_acc_addr;
+  logic     [AxiAddrW-1:0] ws_digit_addr;
+  logic     [AxiAddrW-1:0] ws_copy_addr;
+  logic     [AxiAddrW-1:0] ws_mul_addr;
+  logic     [AxiAddrW-1:0] stream_bytes;
+  logic                    overlap_done;
+  logic                    input_meets;
+  logic                    input_meets_elsewhere;
+  logic     [        15:0] out_limbs;
+  logic     [AxiAddrW-1:0] out_spill_addr;
+  logic                    plan_ok;
+  logic     [SpadRowW-1:0] base_row              [NumPools];
+  logic                    packed_tables;
+  logic     [        15:0] spill_limbs;
+  logic     [AxiAddrW-1:0] spill_bytes;
+  logic     [AxiAddrW-1:0] ws_base;
+  logic     [AxiAddrW-1:0] ws_room;
+  logic     [AxiAddrW-1:0] spill_addr;
+  job_cfg_t                run_cfg;
 
   assign plan_start = (state == ExSetup || state == ExCallSetup) && setup_done &&
       setup_error == ERR_NONE && !stop_pending && (state == ExCallSetup || !layer);
@@ -232,8 +212,9 @@ module snk_seq_expand
         spill_addr <= desc[DescWsAddr+:AxiAddrW] + ws_base;
         out_limbs <= (16'(cfg.outputs) * 16'(cfg.num_q)) << 1;
       end
-      out_spill_addr <= spill_limb_addr(spill_addr, cfg.log_n, plan_stream ? out_offset :
-          WsLimbW'(spill_limbs));
+      out_spill_addr <= spill_limb_addr(
+          spill_addr, cfg.log_n, plan_stream ? out_offset : WsLimbW'(spill_limbs)
+      );
       ws_acc_addr <= spill_limb_addr(spill_addr, cfg.log_n, acc_offset);
       ws_digit_addr <= spill_limb_addr(spill_addr, cfg.log_n, digit_offset);
       ws_copy_addr <= spill_limb_addr(spill_addr, cfg.log_n, copy_offset);
@@ -276,44 +257,44 @@ module snk_seq_expand
       .BANKS    (BANKS),
       .BANK_ROWS(BANK_ROWS)
   ) u_plan (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .start         (plan_start),
-      .log_n         (cfg.log_n),
-      .num_q         (cfg.num_q),
-      .num_special   (cfg.num_special),
-      .alpha         (cfg.alpha),
-      .digits        (cfg.digits),
-      .outputs       (cfg.outputs),
-      .inner_outputs (cfg.inner_outputs),
-      .after         (cfg.after),
-      .unit_weight   (cfg.unit_weight),
-      .ring_set_slots(cfg.ring_set_slots),
-      .rescale       (cfg.rescale),
-      .packed_tables (packed_tables),
-      .keyed         (cfg.has_keyed),
-      .allow_spill   (cfg.has_keyed && cfg.num_special != '0),
-      .overlap_done  (overlap_done),
-      .input_meets   (input_meets),
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .start                (plan_start),
+      .log_n                (cfg.log_n),
+      .num_q                (cfg.num_q),
+      .num_special          (cfg.num_special),
+      .alpha                (cfg.alpha),
+      .digits               (cfg.digits),
+      .outputs              (cfg.outputs),
+      .inner_outputs        (cfg.inner_outputs),
+      .after                (cfg.after),
+      .unit_weight          (cfg.unit_weight),
+      .ring_set_slots       (cfg.ring_set_slots),
+      .rescale              (cfg.rescale),
+      .packed_tables        (packed_tables),
+      .keyed                (cfg.has_keyed),
+      .allow_spill          (cfg.has_keyed && cfg.num_special != '0),
+      .overlap_done         (overlap_done),
+      .input_meets          (input_meets),
       .input_meets_elsewhere(input_meets_elsewhere),
-      .mul           (cfg.mul),
-      .done          (plan_done),
-      .fits          (plan_fits),
-      .spill         (plan_spill),
-      .spill_out     (plan_spill_out),
-      .stream        (plan_stream),
-      .group_size    (plan_group_size),
-      .groups        (plan_groups),
-      .down_targets  (plan_down_targets),
-      .second_buffer (plan_second_buffer),
-      .copy_input    (plan_copy_input),
-      .stream_limbs  (stream_limbs),
-      .acc_offset    (acc_offset),
-      .out_offset    (out_offset),
-      .digit_offset  (digit_offset),
-      .copy_offset   (copy_offset),
-      .mul_offset    (mul_offset),
-      .base_row      (base_row)
+      .mul                  (cfg.mul),
+      .done                 (plan_done),
+      .fits                 (plan_fits),
+      .spill                (plan_spill),
+      .spill_out            (plan_spill_out),
+      .stream               (plan_stream),
+      .group_size           (plan_group_size),
+      .groups               (plan_groups),
+      .down_targets         (plan_down_targets),
+      .second_buffer        (plan_second_buffer),
+      .copy_input           (plan_copy_input),
+      .stream_limbs         (stream_limbs),
+      .acc_offset           (acc_offset),
+      .out_offset           (out_offset),
+      .digit_offset         (digit_offset),
+      .copy_offset          (copy_offset),
+      .mul_offset           (mul_offset),
+      .base_row             (base_row)
   );
 
   snk_seq_overlap u_overlap (
@@ -330,129 +311,43 @@ module snk_seq_expand
       .meets_elsewhere(input_meets_elsewhere)
   );
 
-  // Sub-expanders
-  logic clear;
-  logic ks_start;
-  logic ks_done;
-  logic ks_valid;
-  emit_t ks_emit;
-  logic ks_dir_read;
+  // Call control and emit stage
+  logic               plan_taken;
+  logic               mul_done;
+  logic               ks_done;
+  logic               rs_done;
+  logic               add_done;
+  logic               emit_empty;
+  logic               ks_dir_read;
   logic [DirIdxW-1:0] ks_dir_idx;
-  logic loop_start;
-  logic loop_done;
-  logic loop_valid;
-  emit_t loop_emit;
-  logic loop_dir_read;
-  logic [DirIdxW-1:0] loop_dir_idx;
-  logic stream_start;
-  logic stream_done;
-  logic stream_valid;
-  emit_t stream_emit;
-  logic stream_dir_read;
-  logic [DirIdxW-1:0] stream_dir_idx;
-  logic rs_start;
-  logic rs_done;
-  logic rs_valid;
-  emit_t rs_emit;
-  logic emit_ready;
-  logic add_start;
-  logic add_done;
-  logic add_valid;
-  emit_t add_emit;
-  logic mul_start;
-  logic mul_done;
-  logic mul_valid;
-  emit_t mul_emit;
-  logic plan_taken;
 
-  // A streamed MUL writes its tensor product to the workspace before the key switch
-  assign clear = (state == ExStop);
   assign plan_taken = (state == ExPlan) && plan_done && plan_ok && !stop_pending;
-  assign mul_start = plan_taken && cfg.mul && plan_stream;
-  assign ks_start = (plan_taken && !mul_start) || ((state == ExMul) && mul_done && !stop_pending);
-  assign loop_start = ks_start && !plan_stream;
-  assign stream_start = ks_start && plan_stream;
 
-  // The streamed placement has a limb loop of its own
-  assign ks_done = run_cfg.stream ? stream_done : loop_done;
-  assign ks_valid = run_cfg.stream ? stream_valid : loop_valid;
-  assign ks_emit = run_cfg.stream ? stream_emit : loop_emit;
-  assign ks_dir_read = run_cfg.stream ? stream_dir_read : loop_dir_read;
-  assign ks_dir_idx = run_cfg.stream ? stream_dir_idx : loop_dir_idx;
-  assign rs_start = (state == ExKs) && ks_done && cfg.rescale && !stop_pending;
-  assign add_start = (state == ExCall) && call_kind == CallAdd && !stop_pending;
-
-  snk_ks u_ks (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clear     (clear),
-      .cfg       (run_cfg),
-      .base_row  (base_row),
-      .start     (loop_start),
-      .done      (loop_done),
-      .dir_read  (loop_dir_read),
-      .dir_index (loop_dir_idx),
-      .dir_entry (dir_rdata),
-      .emit_valid(loop_valid),
-      .emit_ready(emit_ready && state == ExKs && !run_cfg.stream),
-      .emit      (loop_emit)
-  );
-
-  snk_ks_stream u_ks_stream (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clear     (clear),
-      .cfg       (run_cfg),
-      .base_row  (base_row),
-      .start     (stream_start),
-      .done      (stream_done),
-      .dir_read  (stream_dir_read),
-      .dir_index (stream_dir_idx),
-      .dir_entry (dir_rdata),
-      .emit_valid(stream_valid),
-      .emit_ready(emit_ready && state == ExKs && run_cfg.stream),
-      .emit      (stream_emit)
-  );
-
-  snk_rescale u_rescale (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .clear   (clear),
-      .cfg     (run_cfg),
-      .base_row(base_row),
-      .start   (rs_start),
-      .done    (rs_done),
-
-      .emit_valid(rs_valid),
-      .emit_ready(emit_ready && state == ExRescale),
-      .emit      (rs_emit)
-  );
-
-  snk_seq_mul u_mul (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clear     (clear),
-      .cfg       (run_cfg),
-      .base_row  (base_row),
-      .start     (mul_start),
-      .done      (mul_done),
-      .emit_valid(mul_valid),
-      .emit_ready(emit_ready && state == ExMul),
-      .emit      (mul_emit)
-  );
-
-  snk_seq_layer_add u_add (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clear     (clear),
-      .cfg       (run_cfg),
-      .call      (call),
-      .base_row  (base_row),
-      .start     (add_start),
-      .done      (add_done),
-      .emit_valid(add_valid),
-      .emit_ready(emit_ready && state == ExAdd),
-      .emit      (add_emit)
+  snk_seq_expand_call u_call (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .state       (state),
+      .stop_pending(stop_pending),
+      .plan_taken  (plan_taken),
+      .plan_stream (plan_stream),
+      .call_kind   (call_kind),
+      .mul_done    (mul_done),
+      .ks_done     (ks_done),
+      .rs_done     (rs_done),
+      .add_done    (add_done),
+      .emit_empty  (emit_empty),
+      .run_cfg     (run_cfg),
+      .base_row    (base_row),
+      .call        (call),
+      .dir_read    (ks_dir_read),
+      .dir_index   (ks_dir_idx),
+      .dir_entry   (dir_rdata),
+      .const_we    (const_we),
+      .const_idx   (const_idx),
+      .const_wdata (const_wdata),
+      .uop_valid   (seq.uop_valid),
+      .uop         (seq.uop),
+      .uop_ready   (seq.uop_ready)
   );
 
   // Key directory, filled by the setup and read by the rotation loop
@@ -477,128 +372,7 @@ module snk_seq_expand
       .rdata(dir_rdata)
   );
 
-  // Emit pipeline with the constant lookup and a small FIFO
-  logic                       in_valid;
-  emit_t                      in_emit;
-  logic                       in_fire;
-  logic                       s1_valid;
-  uop_t                       s1_emit_uop;
-  logic       [ AxiAddrW-1:0] s1_mem_offset;
-  const_sel_e                 s1_sel;
-  logic       [   ConstW-1:0] const_rdata;
-  logic       [PrimeIdxW-1:0] const_addr_mux;
-  uop_t                       s1_uop;
-  uop_t                       fifo_data      [FifoDepth];
-  logic       [ FifoPtrW-1:0] fifo_rd_ptr;
-  logic       [ FifoPtrW-1:0] fifo_wr_ptr;
-  logic       [   FifoPtrW:0] fifo_count;
-  logic                       fifo_push;
-  logic                       fifo_pop;
-
-  always_comb begin
-    case (state)
-      ExKs: begin
-        in_valid = ks_valid;
-        in_emit  = ks_emit;
-      end
-      ExMul: begin
-        in_valid = mul_valid;
-        in_emit  = mul_emit;
-      end
-      ExRescale: begin
-        in_valid = rs_valid;
-        in_emit  = rs_emit;
-      end
-      ExAdd: begin
-        in_valid = add_valid;
-        in_emit  = add_emit;
-      end
-      default: begin
-        in_valid = 1'b0;
-        in_emit  = ks_emit;
-      end
-    endcase
-  end
-  assign emit_ready = !stop_pending &&
-      ((fifo_count + (FifoPtrW + 1)'(s1_valid)) < (FifoPtrW + 1)'(FifoDepth - 1));
-  assign in_fire = in_valid && emit_ready;
-
-  assign const_addr_mux = const_we ? const_idx : in_emit.idx;
-
-  snk_ram_1rw #(
-      .WIDTH(ConstW),
-      .DEPTH(MaxPrimes)
-  ) u_const (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .sleep(1'b0),
-      // The constant table never sleeps
-      /* verilator lint_off PINCONNECTEMPTY */
-      .awake(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .en   (const_we || in_fire),
-      .we   (const_we),
-      .addr (const_addr_mux),
-      .wdata(const_wdata),
-      .rdata(const_rdata)
-  );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      s1_valid <= 1'b0;
-      s1_emit_uop <= '0;
-      s1_mem_offset <= '0;
-      s1_sel <= ConstNone;
-    end else begin
-      s1_valid <= in_fire;
-      if (in_fire) begin
-        s1_emit_uop <= in_emit.uop;
-        s1_mem_offset <= in_emit.mem_offset;
-        s1_sel <= in_emit.sel;
-      end
-    end
-  end
-
-  always_comb begin
-    s1_uop = s1_emit_uop;
-    s1_uop.mem_addr = s1_emit_uop.mem_addr + s1_mem_offset;
-    case (s1_sel)
-      ConstHatInv: s1_uop.imm = const_rdata[0*CoeffW+:CoeffW];
-      ConstPMod: s1_uop.imm = const_rdata[1*CoeffW+:CoeffW];
-      ConstPInv: s1_uop.imm = const_rdata[2*CoeffW+:CoeffW];
-      ConstQlInv: s1_uop.imm = const_rdata[3*CoeffW+:CoeffW];
-      default: s1_uop.imm = s1_emit_uop.imm;
-    endcase
-  end
-
-  assign fifo_push = s1_valid;
-  assign fifo_pop = seq.uop_valid && seq.uop_ready;
-  assign seq.uop_valid = (fifo_count != '0) && !clear;
-  assign seq.uop = fifo_data[fifo_rd_ptr];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      fifo_rd_ptr <= '0;
-      fifo_wr_ptr <= '0;
-      fifo_count  <= '0;
-    end else begin
-      if (fifo_push) begin
-        fifo_wr_ptr <= fifo_wr_ptr + 1'b1;
-      end
-      if (fifo_pop) begin
-        fifo_rd_ptr <= fifo_rd_ptr + 1'b1;
-      end
-      fifo_count <= fifo_count + (FifoPtrW + 1)'(fifo_push) - (FifoPtrW + 1)'(fifo_pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fifo_push) begin
-      fifo_data[fifo_wr_ptr] <= s1_uop;
-    end
-  end
-
-  assign walk_advance = (state == ExCallDrain) && !stop_pending && fifo_count == '0 && !s1_valid &&
+  assign walk_advance = (state == ExCallDrain) && !stop_pending && emit_empty &&
       wait_count == 2'd3 && seq.idle;
 
   // Job control
@@ -710,7 +484,7 @@ module snk_seq_expand
         ExCallDrain: begin
           if (stop_pending) begin
             state <= ExStop;
-          end else if (fifo_count == '0 && !s1_valid) begin
+          end else if (emit_empty) begin
             if (wait_count != 2'd3) begin
               wait_count <= wait_count + 1'b1;
             end else if (seq.idle) begin
@@ -762,7 +536,7 @@ module snk_seq_expand
         ExDrain: begin
           if (stop_pending) begin
             state <= ExStop;
-          end else if (fifo_count == '0 && !s1_valid) begin
+          end else if (emit_empty) begin
             if (wait_count != 2'd3) begin
               wait_count <= wait_count + 1'b1;
             end else if (seq.idle) begin

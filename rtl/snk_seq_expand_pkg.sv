@@ -125,6 +125,25 @@ package snk_seq_expand_pkg;
     StNext
   } stream_state_e;
 
+  // Job control of the expander
+  typedef enum logic [3:0] {
+    ExIdle,
+    ExSetup,
+    ExPlan,
+    ExMul,
+    ExKs,
+    ExRescale,
+    ExLayer,
+    ExCall,
+    ExCallSetup,
+    ExAdd,
+    ExCallDrain,
+    ExDrain,
+    ExStop,
+    ExStopWait,
+    ExDone
+  } ex_state_e;
+
   // Loop counters of the streamed key switch, as its micro-op builder reads them
   typedef struct packed {
     stream_state_e state;

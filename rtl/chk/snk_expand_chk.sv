@@ -182,13 +182,13 @@ module snk_expand_chk
   err_e     done_err;
 
   assign ks_cfg = snk_seq_expand.run_cfg;
-  assign ks_start = snk_seq_expand.ks_start;
+  assign ks_start = snk_seq_expand.u_call.ks_start;
   assign unkeyed_rotation = |(((MaxRotations'(1) << ks_cfg.rotations) - 1'b1) & ~ks_cfg.keyed_mask);
   assign lanes_taken = uop_valid && uop_ready && uop.unit == UNIT_LANES;
   assign ws_load = uop_valid && uop_ready && uop.unit == UNIT_DMA_RD && in_workspace &&
       ws_region_load;
-  assign digits_ahead = snk_seq_expand.u_ks.state == KsRotStart &&
-      snk_seq_expand.u_ks.digit_position == snk_seq_expand.u_ks.position + 1'b1;
+  assign digits_ahead = snk_seq_expand.u_call.u_ks.state == KsRotStart &&
+      snk_seq_expand.u_call.u_ks.digit_position == snk_seq_expand.u_call.u_ks.position + 1'b1;
   assign done_err = snk_seq_expand.job.done_err;
 
   // The one call of a MUL
@@ -209,7 +209,7 @@ module snk_expand_chk
                    ks_cfg.b_poly_bytes >= ks_cfg.out_poly_bytes)
   else $error("MUL above the level of an input");
 
-  assert property (snk_seq_expand.mul_start |-> ks_cfg.mul && ks_cfg.stream)
+  assert property (snk_seq_expand.u_call.mul_start |-> ks_cfg.mul && ks_cfg.stream)
   else $error("tensor pre-pass outside a streamed MUL");
 
   assert property (ks_start && ks_cfg.mul && ks_cfg.stream |->
@@ -298,7 +298,7 @@ bind snk_seq_expand snk_expand_chk #(
     .ws_addr       (desc[DescWsAddr+:AxiAddrW]),
     .ws_size       (desc[DescWsSize+:32]),
     .call_start    (call_start),
-    .add_start     (add_start),
+    .add_start     (u_call.add_start),
     .expect_request(expect_request),
     .expect_valid  (expect_valid)
 );

@@ -21,6 +21,7 @@ rtl/snk_seq_mul.sv
 rtl/snk_seq_layer.sv
 rtl/snk_seq_layer_add.sv
 rtl/snk_seq_expand_setup.sv
+rtl/snk_seq_expand_call.sv
 rtl/snk_seq_expand.sv
 rtl/chk/snk_expand_chk.sv
 rtl/chk/snk_ks_chk.sv
