@@ -57,6 +57,8 @@ rtl/snk_seq.sv
 rtl/snk_seq_dispatch.sv
 rtl/snk_seq_expand_call.sv
 rtl/snk_seq_expand.sv
+rtl/snk_seq_expand_check.sv
+rtl/snk_seq_expand_sizes.sv
 rtl/snk_seq_expand_setup.sv
 rtl/snk_seq_layer.sv
 rtl/snk_seq_layer_add.sv

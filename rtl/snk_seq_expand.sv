@@ -126,7 +126,7 @@ module snk_seq_expand
       .expect_index    (expect_index),
       .expect_valid    (expect_valid),
       .expect_galois   (expect_galois),
-      .cfg             (cfg),
+      .job_cfg         (cfg),
       .in_log_scale    (in_log_scale),
       .weight_log_scale(weight_log_scale),
       .level_log_q     (level_log_q),

@@ -144,6 +144,38 @@ package snk_seq_expand_pkg;
     ExDone
   } ex_state_e;
 
+  // Control-read walk of the expander's setup
+  typedef enum logic [4:0] {
+    SuIdle,
+    SuCheck,
+    SuCtxReq,
+    SuCtxRsp,
+    SuCtReq,
+    SuCtRsp,
+    SuCtBReq,
+    SuCtBRsp,
+    SuPrimeReq,
+    SuPrimeRsp,
+    SuLevel,
+    SuDirFill,
+    SuDirReq,
+    SuDirRsp,
+    SuExpect,
+    SuKeyFetch,
+    SuKeyCheck,
+    SuKeyReq,
+    SuKeyRsp,
+    SuWeightReq,
+    SuWeightRsp,
+    SuConvStart,
+    SuConvReq,
+    SuConvRsp,
+    SuConstReq,
+    SuConstRsp,
+    SuSizes,
+    SuDone
+  } su_state_e;
+
   // Loop counters of the streamed key switch, as its micro-op builder reads them
   typedef struct packed {
     stream_state_e state;

@@ -34,7 +34,7 @@ module snk_seq_expand_setup
     input  logic                expect_valid,
     input  logic  [GaloisW-1:0] expect_galois,
 
-    output job_cfg_t                 cfg,
+    output job_cfg_t                 job_cfg,
     output logic     [LogScaleW-1:0] in_log_scale,
     output logic     [LogScaleW-1:0] weight_log_scale,
     output logic     [LogScaleW-1:0] level_log_q,
@@ -61,39 +61,6 @@ module snk_seq_expand_setup
 );
 
   localparam int unsigned LogLanes = $clog2(LANES);
-  localparam int unsigned MaxSpecial = 32;
-
-  typedef enum logic [4:0] {
-    SuIdle,
-    SuCheck,
-    SuCtxReq,
-    SuCtxRsp,
-    SuCtReq,
-    SuCtRsp,
-    SuCtBReq,
-    SuCtBRsp,
-    SuPrimeReq,
-    SuPrimeRsp,
-    SuLevel,
-    SuDirFill,
-    SuDirReq,
-    SuDirRsp,
-    SuExpect,
-    SuKeyFetch,
-    SuKeyCheck,
-    SuKeyReq,
-    SuKeyRsp,
-    SuWeightReq,
-    SuWeightRsp,
-    SuConvStart,
-    SuConvReq,
-    SuConvRsp,
-    SuConstReq,
-    SuConstRsp,
-    SuDigits,
-    SuSizes,
-    SuDone
-  } su_state_e;
 
   // Descriptor fields of ROTSUM and MUL
   logic [         7:0] opcode;
@@ -128,6 +95,7 @@ module snk_seq_expand_setup
   assign mul = (opcode == DescOpMul);
 
   su_state_e                state;
+  job_cfg_t                 cfg;
   logic      [  CountW-1:0] count;
   logic      [         1:0] sub;
   logic      [         1:0] phase;
@@ -136,7 +104,6 @@ module snk_seq_expand_setup
   logic      [ GaloisW-1:0] key_galois;
   logic      [  CountW-1:0] dnum;
   logic      [  CountW-1:0] num_primes;
-  logic      [  CountW-1:0] remaining;
   logic      [  CountW-1:0] a_limbs;
   logic      [  CountW-1:0] b_limbs;
   logic      [AxiAddrW-1:0] levels_addr;
@@ -231,11 +198,9 @@ module snk_seq_expand_setup
   // Key directory, written from its beats and read back for the key header checks
   logic [31:0] dir_galois_raw;
   logic        dir_relin;
-  logic        key_relin;
 
   assign dir_galois_raw = entry_data[KeydirEntryW*sub+KeydirGalois+:32];
   assign dir_relin = entry_data[KeydirEntryW*sub+KeydirFlagRelin];
-  assign key_relin = rd.rsp_data[KeyFlagRelin];
   assign conv_words = entry_data[ConvEntryW*sub+ConvWords+:32];
   assign dir_en = ((state == SuDirRsp) && entry_valid && dir_entry_index < cfg.rotations) ||
       (state == SuKeyFetch) || (state == SuDirFill);
@@ -263,35 +228,81 @@ module snk_seq_expand_setup
   assign ctx_dnum = rd.rsp_data[CtxDnum+:8];
   assign ctx_alpha = rd.rsp_data[CtxAlpha+:8];
   assign ctx_num_q = 9'(ctx_top) + 9'd1;
-  assign ctx_bad = (ctx_log_n < 8'(LogBlockCoeffs)) || (ctx_log_n > 8'(MAX_LOG_N)) ||
-      (ctx_num_q > 9'(MAX_LIMBS)) || (ctx_special == '0) || (ctx_special > 8'(MaxSpecial)) ||
-      (ctx_num_q + 9'(ctx_special) > 9'(MaxPrimes)) || (ctx_dnum == '0) ||
-      (ctx_dnum > 8'(MaxDigits)) || (16'(ctx_alpha) * 16'(ctx_dnum) < 16'(ctx_num_q)) ||
-      ((16'(ctx_alpha) - 16'd1) * 16'(ctx_dnum) >= 16'(ctx_num_q));
 
   // Input header fields
   logic [          7:0] ct_level;
   logic [LogScaleW-1:0] ct_scale;
-  logic                 ct_bad;
 
   assign ct_level = rd.rsp_data[CtLevel+:8];
   assign ct_scale = rd.rsp_data[CtScale+:LogScaleW];
-  assign ct_bad   = (rd.rsp_data[CtLogN+:8] != 8'(cfg.log_n)) || (ct_level >= 8'(cfg.num_q_top));
 
-  // Bytes of whole limbs at N * 4.5 bytes a limb
-  function automatic logic [AxiAddrW-1:0] limbs_bytes(input logic [9:0] limbs,
-                                                      input logic [LogNW-1:0] log_n);
-    return (AxiAddrW'(limbs) * AxiAddrW'(9)) << (log_n - 1'b1);
-  endfunction
-
-  // R in a power-of-two vector for the shift and add
-  logic [7:0] rotation_bits;
-
-  assign rotation_bits = 8'(cfg.rotations);
-
-  // Stop and error handling
+  // Header checks
   err_e next_error;
 
+  snk_seq_expand_check #(
+      .MAX_LOG_N(MAX_LOG_N),
+      .MAX_LIMBS(MAX_LIMBS)
+  ) u_check (
+      .state            (state),
+      .rsp_fire         (rsp_fire),
+      .rsp_error        (rd.rsp_error),
+      .layer            (layer),
+      .log_n            (cfg.log_n),
+      .num_q_top        (cfg.num_q_top),
+      .level            (cfg.level),
+      .num_q            (cfg.num_q),
+      .num_special      (cfg.num_special),
+      .rotations        (cfg.rotations),
+      .rescale          (cfg.rescale),
+      .mul              (cfg.mul),
+      .square           (cfg.square),
+      .after            (cfg.after),
+      .ctx_log_n        (ctx_log_n),
+      .ctx_special      (ctx_special),
+      .ctx_dnum         (ctx_dnum),
+      .ctx_alpha        (ctx_alpha),
+      .ctx_num_q        (ctx_num_q),
+      .ctx_bad          (ctx_bad),
+      .ct_log_n         (rd.rsp_data[CtLogN+:8]),
+      .ct_level         (ct_level),
+      .key_header_galois(rd.rsp_data[KeyGalois+:32]),
+      .key_header_relin (rd.rsp_data[KeyFlagRelin]),
+      .weight_log_n     (rd.rsp_data[PtLogN+:8]),
+      .weight_q_limbs   (rd.rsp_data[PtQLimbs+:8]),
+      .weight_p_limbs   (rd.rsp_data[PtPLimbs+:8]),
+      .entry_valid      (entry_valid),
+      .dir_entry_index  (dir_entry_index),
+      .dir_galois_raw   (dir_galois_raw),
+      .dir_relin        (dir_relin),
+      .key_galois       (key_galois),
+      .next_error       (next_error)
+  );
+
+  // A failed check or a stop ends the walk once the read in progress is complete
+  logic cut_short;
+
+  assign cut_short = (read_done || beat_end || (multi && rsp_fire && rd.rsp_error)) &&
+      (stop || stopping || error != ERR_NONE || next_error != ERR_NONE);
+
+  // Job sizes, after the constants
+  logic sizes_start;
+  logic sizes_done;
+
+  assign sizes_start = (state == SuConstRsp) && multi_done && !cut_short;
+
+  snk_seq_expand_sizes u_sizes (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (sizes_start),
+      .done      (sizes_done),
+      .num_primes(num_primes),
+      .a_limbs   (a_limbs),
+      .b_limbs   (b_limbs),
+      .walk_cfg  (cfg),
+      .cfg       (job_cfg)
+  );
+
+  // Walk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= SuIdle;
@@ -303,7 +314,6 @@ module snk_seq_expand_setup
       phase <= '0;
       dnum <= '0;
       num_primes <= '0;
-      remaining <= '0;
       a_limbs <= '0;
       b_limbs <= '0;
       levels_addr <= '0;
@@ -662,44 +672,12 @@ module snk_seq_expand_setup
           end
           if (multi_done) begin
             count <= '0;
-            remaining <= cfg.num_q;
-            cfg.digits <= '0;
-            state <= SuDigits;
-          end
-        end
-
-        // Digit count and the size of the short final digit
-        SuDigits: begin
-          if (remaining > cfg.alpha) begin
-            remaining  <= remaining - cfg.alpha;
-            cfg.digits <= cfg.digits + 1'b1;
-          end else begin
-            cfg.digits <= cfg.digits + 1'b1;
-            cfg.last_digit <= remaining;
-            count <= '0;
             state <= SuSizes;
           end
         end
 
-        // Byte sizes, and R times the weight stride by shift and add
         SuSizes: begin
-          count <= count + 1'b1;
-          if (count == '0) begin
-            cfg.limb_bytes <= AxiAddrW'(9) << (cfg.log_n - 1'b1);
-            cfg.ring_set_slots <= (cfg.digits << 1) +
-                ((cfg.after || cfg.unit_weight) ? '0 : cfg.outputs);
-            cfg.key_stride <= limbs_bytes(10'(num_primes), cfg.log_n);
-            cfg.key_special_offset <= limbs_bytes(10'(cfg.num_q_top), cfg.log_n);
-            cfg.out_poly_bytes <= limbs_bytes(10'(cfg.num_q), cfg.log_n);
-            cfg.a_poly_bytes <= limbs_bytes(10'(a_limbs), cfg.log_n);
-            cfg.b_poly_bytes <= limbs_bytes(10'(b_limbs), cfg.log_n);
-            cfg.weight_out_stride <= '0;
-          end else if (rotation_bits[count[2:0]-1'b1]) begin
-            cfg.weight_out_stride <= cfg.weight_out_stride +
-                (cfg.weight_rot_stride << (count[2:0] - 1'b1));
-          end
-
-          if (count == CountW'(CountW)) begin
+          if (sizes_done) begin
             state <= SuDone;
           end
         end
@@ -713,42 +691,9 @@ module snk_seq_expand_setup
         default: state <= SuIdle;
       endcase
 
-      // A failed check or a stop ends the walk once the read in progress is complete
-      if ((read_done || beat_end || (multi && rsp_fire && rd.rsp_error)) &&
-          (stop || stopping || error != ERR_NONE || next_error != ERR_NONE)) begin
+      if (cut_short) begin
         state <= SuDone;
       end
-    end
-  end
-
-  // Checks at read boundaries
-  always_comb begin
-    next_error = ERR_NONE;
-    if (rsp_fire && rd.rsp_error) begin
-      next_error = ERR_AXI_RD;
-    end else if (state == SuCtxRsp && rsp_fire && ctx_bad) begin
-      next_error = ERR_DESC;
-    end else if ((state == SuCtRsp || state == SuCtBRsp) && rsp_fire && ct_bad) begin
-      next_error = ERR_DESC;
-    end else if (state == SuCtRsp && rsp_fire && cfg.rescale && !(cfg.mul && !cfg.square) &&
-                 ct_level == '0) begin
-      next_error = ERR_LEVEL;
-    end else if (state == SuCtBRsp && rsp_fire && cfg.rescale &&
-                 (ct_level == '0 || cfg.level == '0)) begin
-      next_error = ERR_LEVEL;
-    end else if (state == SuCtRsp && rsp_fire && layer && rd.rsp_data[CtLevel+:8] < 8'd2) begin
-      next_error = ERR_LEVEL;
-    end else if (state == SuDirRsp && entry_valid && dir_entry_index < cfg.rotations &&
-                 (!dir_galois_raw[0] || (dir_galois_raw >> (cfg.log_n + 1'b1)) != '0 ||
-                  dir_relin != cfg.mul || (cfg.mul && dir_galois_raw != 32'd1))) begin
-      next_error = ERR_KEYDIR;
-    end else if (state == SuKeyRsp && rsp_fire &&
-                 (rd.rsp_data[KeyGalois+:32] != 32'(key_galois) || key_relin != cfg.mul)) begin
-      next_error = ERR_KEYDIR;
-    end else if (state == SuWeightRsp && rsp_fire && (rd.rsp_data[PtLogN+:8] != 8'(cfg.log_n) ||
-                                                      rd.rsp_data[PtQLimbs+:8] != 8'(cfg.num_q) ||
-                                                      rd.rsp_data[PtPLimbs+:8] != (cfg.after ? 8'd0 : 8'(cfg.num_special)))) begin
-      next_error = ERR_DESC;
     end
   end
 

@@ -20,6 +20,8 @@ rtl/snk_rescale.sv
 rtl/snk_seq_mul.sv
 rtl/snk_seq_layer.sv
 rtl/snk_seq_layer_add.sv
+rtl/snk_seq_expand_check.sv
+rtl/snk_seq_expand_sizes.sv
 rtl/snk_seq_expand_setup.sv
 rtl/snk_seq_expand_call.sv
 rtl/snk_seq_expand.sv
