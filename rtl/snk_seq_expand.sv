@@ -161,11 +161,9 @@ module snk_seq_expand
   logic     [ WsLimbW-1:0] out_offset;
   logic     [ WsLimbW-1:0] digit_offset;
   logic     [ WsLimbW-1:0] copy_offset;
-  logic     [ WsLimbW-1:0] mul_offset;
   logic     [AxiAddrW-1:0] ws_acc_addr;
   logic     [AxiAddrW-1:0] ws_digit_addr;
   logic     [AxiAddrW-1:0] ws_copy_addr;
-  logic     [AxiAddrW-1:0] ws_mul_addr;
   logic     [AxiAddrW-1:0] stream_bytes;
   logic                    overlap_done;
   logic                    input_meets;
@@ -203,7 +201,6 @@ module snk_seq_expand
       ws_acc_addr <= '0;
       ws_digit_addr <= '0;
       ws_copy_addr <= '0;
-      ws_mul_addr <= '0;
     end else begin
       if (plan_start) begin
         packed_tables <= cfg.tables_small;
@@ -218,7 +215,6 @@ module snk_seq_expand
       ws_acc_addr <= spill_limb_addr(spill_addr, cfg.log_n, acc_offset);
       ws_digit_addr <= spill_limb_addr(spill_addr, cfg.log_n, digit_offset);
       ws_copy_addr <= spill_limb_addr(spill_addr, cfg.log_n, copy_offset);
-      ws_mul_addr <= spill_limb_addr(spill_addr, cfg.log_n, mul_offset);
       spill_bytes <= ((AxiAddrW'(spill_limbs) + (plan_spill_out ? AxiAddrW'(out_limbs) : '0)) *
           AxiAddrW'(9)) << (cfg.log_n - 1'b1);
       stream_bytes <= (AxiAddrW'(stream_limbs) * AxiAddrW'(9)) << (cfg.log_n - 1'b1);
@@ -249,7 +245,8 @@ module snk_seq_expand
     run_cfg.ws_acc_addr = ws_acc_addr;
     run_cfg.ws_digit_addr = ws_digit_addr;
     run_cfg.ws_copy_addr = ws_copy_addr;
-    run_cfg.ws_mul_addr = ws_mul_addr;
+    // A MUL never copies its input, so its tensor product takes the copy's place
+    run_cfg.ws_mul_addr = ws_copy_addr;
   end
 
   snk_seq_plan #(
@@ -293,7 +290,6 @@ module snk_seq_expand
       .out_offset           (out_offset),
       .digit_offset         (digit_offset),
       .copy_offset          (copy_offset),
-      .mul_offset           (mul_offset),
       .base_row             (base_row)
   );
 

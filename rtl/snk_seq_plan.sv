@@ -49,8 +49,8 @@ module snk_seq_plan
     output logic [ WsLimbW-1:0] acc_offset,
     output logic [ WsLimbW-1:0] out_offset,
     output logic [ WsLimbW-1:0] digit_offset,
+    // The input copy, or the tensor product of a MUL, which never copies its input
     output logic [ WsLimbW-1:0] copy_offset,
-    output logic [ WsLimbW-1:0] mul_offset,
     output logic [SpadRowW-1:0] base_row     [NumPools]
 );
 
@@ -135,6 +135,7 @@ module snk_seq_plan
   logic        [WsLimbW-1:0] acc_limbs;
   logic        [WsLimbW-1:0] out_limbs;
   logic        [WsLimbW-1:0] digit_limbs;
+  logic        [WsLimbW-1:0] own_limbs;
 
   // Slot geometry
   assign log_slot_rows = log_n - LogNW'(LogLanes);
@@ -306,6 +307,12 @@ module snk_seq_plan
 
   assign walk_fits = (cursor <= PlanW'(total_slots)) && (!stream || block_set <= CountW'(RingSetMax));
 
+  // Workspace limbs of the call's own pools: c1 coefficients, special
+  // accumulators, outputs and parked digits
+  assign own_limbs = (keyed ? WsLimbW'(num_q) + acc_limbs : '0) +
+      ((rescale || (after && groups != CountW'(1))) ? out_limbs : '0) +
+      ((keyed && groups != CountW'(1)) ? digit_limbs : '0);
+
   // Extras in their order: a second ModDown target, the second digit buffer,
   // then one more target at a time up to n
   always_comb begin
@@ -359,7 +366,6 @@ module snk_seq_plan
       out_offset <= '0;
       digit_offset <= '0;
       copy_offset <= '0;
-      mul_offset <= '0;
     end else begin
       case (state)
         PlanIdle: begin
@@ -525,23 +531,15 @@ module snk_seq_plan
           end
         end
 
-        // Pools back to back: c1 coefficients, special accumulators, outputs,
-        // parked digits, input copy, and last the tensor product of a MUL
+        // Pools back to back: the call's own, then the input copy or the tensor
+        // product of a MUL
         PlanLimbs: begin
           acc_offset <= keyed ? WsLimbW'(num_q) : '0;
           out_offset <= keyed ? WsLimbW'(num_q) + acc_limbs : '0;
           digit_offset <= (keyed ? WsLimbW'(num_q) + acc_limbs : '0) +
               ((rescale || (after && groups != CountW'(1))) ? out_limbs : '0);
-          copy_offset <= (keyed ? WsLimbW'(num_q) + acc_limbs : '0) +
-              ((rescale || (after && groups != CountW'(1))) ? out_limbs : '0) +
-              ((keyed && groups != CountW'(1)) ? digit_limbs : '0);
-          mul_offset <= (keyed ? WsLimbW'(num_q) + acc_limbs : '0) +
-              ((rescale || (after && groups != CountW'(1))) ? out_limbs : '0) +
-              ((keyed && groups != CountW'(1)) ? digit_limbs : '0);
-          stream_limbs <= (keyed ? WsLimbW'(num_q) + acc_limbs : '0) +
-              ((rescale || (after && groups != CountW'(1))) ? out_limbs : '0) +
-              ((keyed && groups != CountW'(1)) ? digit_limbs : '0) +
-              (copy_input ? WsLimbW'(num_q) << 1 : '0) +
+          copy_offset <= own_limbs;
+          stream_limbs <= own_limbs + (copy_input ? WsLimbW'(num_q) << 1 : '0) +
               (mul ? (WsLimbW'(num_q) << 1) + WsLimbW'(num_q) : '0);
           state <= PlanDone;
         end

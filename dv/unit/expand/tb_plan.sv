@@ -155,7 +155,7 @@ module tb_plan;
         .second_buffer        (second_buf[b]),
         .copy_input           (copy_input[b]),
         .stream_limbs         (limbs[b]),
-        .mul_offset           (mul_offset[b]),
+        .copy_offset          (mul_offset[b]),
         .base_row             (base_row[b])
     );
 
