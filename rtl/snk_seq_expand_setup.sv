@@ -355,6 +355,14 @@ module snk_seq_expand_setup
         sub  <= '0;
       end
 
+      // The prime table follows the input headers, and SuCtRsp turns to B first for a MUL
+      if (read_done && (state == SuCtRsp || state == SuCtBRsp)) begin
+        count <= '0;
+        read_addr <= ctx_addr + AxiAddrW'(HeaderBytes);
+        read_beats <= 12'(num_primes);
+        state <= SuPrimeReq;
+      end
+
       case (state)
         SuIdle: begin
           if (start) begin
@@ -473,11 +481,7 @@ module snk_seq_expand_setup
             b_limbs <= CountW'(ct_level) + 1'b1;
           end
           if (read_done) begin
-            count <= '0;
-            read_addr <= ctx_addr + AxiAddrW'(HeaderBytes);
-            read_beats <= 12'(num_primes);
             conv_dir_addr <= levels_addr + ((AxiAddrW'(cfg.num_q_top) * AxiAddrW'(num_primes)) << 5);
-            state <= SuPrimeReq;
             if (cfg.mul && !cfg.square) begin
               read_addr <= cfg.ct_b_addr;
               read_beats <= 12'd1;
@@ -497,12 +501,6 @@ module snk_seq_expand_setup
             end
             in_log_scale <= in_log_scale + ct_scale;
             b_limbs <= CountW'(ct_level) + 1'b1;
-          end
-          if (read_done) begin
-            count <= '0;
-            read_addr <= ctx_addr + AxiAddrW'(HeaderBytes);
-            read_beats <= 12'(num_primes);
-            state <= SuPrimeReq;
           end
         end
 
