@@ -309,6 +309,7 @@ module snk_seq_expand
 
   // Call control and emit stage
   logic               plan_taken;
+  logic               mul_first;
   logic               mul_done;
   logic               ks_done;
   logic               rs_done;
@@ -319,12 +320,16 @@ module snk_seq_expand
 
   assign plan_taken = (state == ExPlan) && plan_done && plan_ok && !stop_pending;
 
+  // A streamed MUL writes its tensor product to the workspace before the key switch
+  assign mul_first  = cfg.mul && plan_stream;
+
   snk_seq_expand_call u_call (
       .clk         (clk),
       .rst_n       (rst_n),
       .state       (state),
       .stop_pending(stop_pending),
       .plan_taken  (plan_taken),
+      .mul_first   (mul_first),
       .plan_stream (plan_stream),
       .call_kind   (call_kind),
       .mul_done    (mul_done),
@@ -497,7 +502,7 @@ module snk_seq_expand
               error <= ERR_CAPACITY;
               state <= layer ? ExStop : ExDone;
             end else begin
-              state <= (cfg.mul && plan_stream) ? ExMul : ExKs;
+              state <= mul_first ? ExMul : ExKs;
             end
           end
         end

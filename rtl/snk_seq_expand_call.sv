@@ -14,6 +14,7 @@ module snk_seq_expand_call
     input  ex_state_e  state,
     input  logic       stop_pending,
     input  logic       plan_taken,
+    input  logic       mul_first,
     input  logic       plan_stream,
     input  call_kind_e call_kind,
     output logic       mul_done,
@@ -76,8 +77,7 @@ module snk_seq_expand_call
 
   assign clear = (state == ExStop);
 
-  // A streamed MUL writes its tensor product to the workspace before the key switch
-  assign mul_start = plan_taken && run_cfg.mul && plan_stream;
+  assign mul_start = plan_taken && mul_first;
   assign ks_start = (plan_taken && !mul_start) || ((state == ExMul) && mul_done && !stop_pending);
   assign loop_start = ks_start && !plan_stream;
   assign stream_start = ks_start && plan_stream;
