@@ -7,6 +7,8 @@ BUILD ?= build
 # top-level rows that catch faults no unit test can see (M61, and the streamed MUL rows)
 MUTANT_TESTS ?= ^(unit-(expand|expand-stream|plan|seq|modmul|ntt-l8|lanes|bconv|spad|dma|cmd|pwr)|top-red-stream_unkeyed|top-red-mul_capacity)$$
 MUTANT_JOBS ?= 4
+# Regular expression on the ids of the proofs to run, all of them by default
+PROOF_IDS ?=
 
 .PHONY: mutants mutants-proofs
 
@@ -19,4 +21,4 @@ mutants:
 
 # Equivalence proofs of the survivors listed in equivalent.txt
 mutants-proofs:
-	$(PYTHON) dv/mutants/prove.py --build $(BUILD)/mutant-proofs
+	$(PYTHON) dv/mutants/prove.py --build $(BUILD)/mutant-proofs --ids '$(PROOF_IDS)'

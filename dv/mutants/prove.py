@@ -52,13 +52,14 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/table.tsv")
     parser.add_argument("--equivalent", default="dv/mutants/equivalent.txt")
+    parser.add_argument("--ids", default="", help="regular expression on the mutant id")
     parser.add_argument("--rev", default="HEAD", help="commit whose tree is mutated")
     parser.add_argument("--build", default="build/mutant-proofs")
     parser.add_argument("--timeout", type=int, default=3600)
     args = parser.parse_args()
 
     listed = read_waivers(args.equivalent)
-    rows = [row for row in read_table(args.table) if row["id"] in listed]
+    rows = [row for row in read_table(args.table) if row["id"] in listed and re.search(args.ids, row["id"])]
     if not rows:
         print("no equivalent mutants listed")
         return 1
