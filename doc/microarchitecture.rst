@@ -116,6 +116,48 @@ its clock as soon as busy and queued work are both low.
      - One target limb of a centred fast base conversion from up to 32 source
        limbs, with the constants read from a table region
 
+Expander
+--------
+
+The expander turns one job into the micro-op stream. Its top module holds
+the job control. It takes the job from the command unit, runs the setup and
+the plan of each call, hands out the calls of a layer one at a time and
+completes the job. The call control then runs the sub-expanders of a planned
+call one after the other and passes their micro-ops through the constant
+lookup and a four-entry FIFO to the dispatcher. A streamed MUL, for example,
+runs the tensor pre-pass, the streamed key switch and the rescale in that
+order. A stop flushes the lookup and the FIFO.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Module
+     - Role
+   * - snk_seq_expand
+     - Job control, layer call sequencing, workspace addresses of the plan,
+       key directory, completion
+   * - snk_seq_expand_setup
+     - Walk of the control reads (context and input headers, prime table,
+       key directory, key and weight headers, conversion directory, level
+       constants)
+   * - snk_seq_expand_check
+     - Checks of the headers and directory entries, as one code of fixed
+       priority
+   * - snk_seq_expand_sizes
+     - Digit count, byte sizes and weight output stride, after the walk
+   * - snk_seq_layer
+     - Layer walker, which hands out the calls of a convolution
+   * - snk_seq_plan, snk_seq_overlap
+     - Scratchpad plan of a call, and the scan of its outputs against its
+       input
+   * - snk_seq_expand_call
+     - Call control, micro-op mux of the sub-expanders, constant lookup,
+       emit FIFO
+   * - snk_ks, snk_ks_stream, snk_seq_mul, snk_rescale, snk_seq_layer_add
+     - Sub-expanders: resident and streamed key switch, MUL tensor pre-pass,
+       rescale, layer add
+
 Scoreboard
 ----------
 
@@ -1074,8 +1116,7 @@ Multiplication
 --------------
 
 A MUL job is one call of the key-switch expander with a tensor step in front
-of it. The MUL expander (``snk_seq_mul``) sits beside the layer walker. It
-gives the setup the one call of the job (level ℓ = min(l_A, l_B), R = 1,
+of it. The setup makes the one call of the job (level ℓ = min(l_A, l_B), R = 1,
 O = 1, unit weight, the RESCALE flag, and the two input addresses with the
 offset of each input's c1 from its own level), and the plan places that call
 as it places any other, with the d1 pool added (interface document, section
