@@ -59,6 +59,10 @@ module snk_seq_mul
   operand_t                 object_operand;
   logic      [AxiAddrW-1:0] a_base;
   logic      [AxiAddrW-1:0] b_base;
+  logic      [AxiAddrW-1:0] a1_addr;
+  logic      [AxiAddrW-1:0] b1_addr;
+  logic      [AxiAddrW-1:0] d2_addr;
+  logic      [AxiAddrW-1:0] d1_addr;
 
   function automatic logic [SpadRowW-1:0] slot_row(input logic [SpadRowW-1:0] base,
                                                    input logic [LogNW-1:0] log_slot_rows,
@@ -71,6 +75,23 @@ module snk_seq_mul
   assign log_rows = cfg.log_slot_rows;
   assign a_base = cfg.ct_in_addr + AxiAddrW'(HeaderBytes);
   assign b_base = cfg.ct_b_addr + AxiAddrW'(HeaderBytes);
+
+  // Addresses of the later polynomials, a cycle behind the call fields. The
+  // workspace address settles by start and the rest long before, while the
+  // first step that reads one (the load of a1) comes two cycles after start.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      a1_addr <= '0;
+      b1_addr <= '0;
+      d2_addr <= '0;
+      d1_addr <= '0;
+    end else begin
+      a1_addr <= a_base + cfg.a_poly_bytes;
+      b1_addr <= b_base + cfg.b_poly_bytes;
+      d2_addr <= cfg.ws_mul_addr + cfg.out_poly_bytes;
+      d1_addr <= cfg.ws_mul_addr + (cfg.out_poly_bytes << 1);
+    end
+  end
 
   // Slots of the streamed placement: accumulators as the key switch lays them out
   assign a0_operand = operand(RegAccQ, base_row[PoolAccQ], 1'b0);
@@ -106,7 +127,7 @@ module snk_seq_mul
           end
           MlLoadA1: begin
             emit.uop.dst[0]   = a1_operand;
-            emit.uop.mem_addr = a_base + cfg.a_poly_bytes;
+            emit.uop.mem_addr = a1_addr;
           end
           MlLoadB0: begin
             emit.uop.dst[0]   = b0_operand;
@@ -114,7 +135,7 @@ module snk_seq_mul
           end
           default: begin
             emit.uop.dst[0]   = b1_operand;
-            emit.uop.mem_addr = b_base + cfg.b_poly_bytes;
+            emit.uop.mem_addr = b1_addr;
           end
         endcase
       end
@@ -150,11 +171,11 @@ module snk_seq_mul
           end
           MlStoreD2: begin
             emit.uop.src[0]   = a1_operand;
-            emit.uop.mem_addr = cfg.ws_mul_addr + cfg.out_poly_bytes;
+            emit.uop.mem_addr = d2_addr;
           end
           default: begin
             emit.uop.src[0]   = d1_operand;
-            emit.uop.mem_addr = cfg.ws_mul_addr + (cfg.out_poly_bytes << 1);
+            emit.uop.mem_addr = d1_addr;
           end
         endcase
         emit.uop.src[0].last_read = 1'b1;
