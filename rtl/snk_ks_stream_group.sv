@@ -79,7 +79,7 @@ module snk_ks_stream_group
           if (start) begin
             group <= '0;
             group_first <= '0;
-            group_first_weight <= '0;
+            group_first_weight <= cfg.weight_addr;
             group_first_rot <= '0;
             first_keyed_group <= (cfg.has_keyed && !cfg.after) ? '0 : CountW'(MaxRotations);
             last_keyed_group <= '0;
@@ -91,7 +91,7 @@ module snk_ks_stream_group
           if (!cfg.after) begin
             last_keyed_group <= cfg.groups - 1'b1;
             group_first <= '0;
-            group_first_weight <= '0;
+            group_first_weight <= cfg.weight_addr;
             group_first_rot <= '0;
           end else begin
             group <= group + 1'b1;
@@ -109,7 +109,7 @@ module snk_ks_stream_group
             if (group == cfg.groups - 1'b1) begin
               group <= '0;
               group_first <= '0;
-              group_first_weight <= '0;
+              group_first_weight <= cfg.weight_addr;
               group_first_rot <= '0;
             end
           end
@@ -117,7 +117,7 @@ module snk_ks_stream_group
 
         // First position of a group: special limbs only when the group has a key
         StGroup: begin
-          group_weight_base <= cfg.weight_addr + group_first_weight;
+          group_weight_base <= group_first_weight;
           group_rot_offset <= group_first_rot;
           own_digit <= '0;
           own_offset <= '0;
@@ -202,7 +202,7 @@ module snk_ks_stream_group
     input_limb_next <= input_limb_offset + cfg.limb_bytes;
   end
 
-  // The weight and rotation offsets of group_first step with it, so no
+  // The weight address and rotation offset of group_first step with it, so no
   // product of group_first is taken on the way to StGroup. The steps come
   // from call fields that have settled at least three cycles before start.
   always_ff @(posedge clk) begin
