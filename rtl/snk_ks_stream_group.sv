@@ -46,6 +46,10 @@ module snk_ks_stream_group
   logic [AxiAddrW-1:0] key_limb_next;
   logic [AxiAddrW-1:0] weight_limb_next;
   logic [AxiAddrW-1:0] input_limb_next;
+  logic [AxiAddrW-1:0] weight_step_low;
+  logic [AxiAddrW-1:0] weight_step_high;
+  logic [AxiAddrW-1:0] rot_step_low;
+  logic [AxiAddrW-1:0] rot_step_high;
   logic [AxiAddrW-1:0] group_weight_step;
   logic [AxiAddrW-1:0] group_rot_step;
   logic [AxiAddrW-1:0] group_first_weight;
@@ -204,10 +208,15 @@ module snk_ks_stream_group
 
   // The weight address and rotation offset of group_first step with it, so no
   // product of group_first is taken on the way to StGroup. The steps come
-  // from call fields that have settled at least three cycles before start.
+  // from call fields that have settled at least three cycles before start,
+  // and each product takes two cycles, as two halves of J and then their sum.
   always_ff @(posedge clk) begin
-    group_weight_step <= addr_times(cfg.weight_out_stride, cfg.group_size);
-    group_rot_step <= addr_times(cfg.weight_rot_stride, cfg.group_size);
+    weight_step_low <= addr_times(cfg.weight_out_stride, CountW'(cfg.group_size[2:0]));
+    weight_step_high <= addr_times(cfg.weight_out_stride, {cfg.group_size[CountW-1:3], 3'b000});
+    rot_step_low <= addr_times(cfg.weight_rot_stride, CountW'(cfg.group_size[2:0]));
+    rot_step_high <= addr_times(cfg.weight_rot_stride, {cfg.group_size[CountW-1:3], 3'b000});
+    group_weight_step <= weight_step_low + weight_step_high;
+    group_rot_step <= rot_step_low + rot_step_high;
   end
 
 endmodule
