@@ -45,6 +45,7 @@ module snk_ks
   logic      [AxiAddrW-1:0] load_addr;
   logic      [AxiAddrW-1:0] load_b_addr;
   logic      [AxiAddrW-1:0] store_addr;
+  logic      [AxiAddrW-1:0] next_output_step;
   logic      [AxiAddrW-1:0] limb_offset;
   logic      [AxiAddrW-1:0] weight_limb_offset;
   logic      [  CountW-1:0] own_digit;
@@ -199,6 +200,16 @@ module snk_ks
       (step == 3'd2 && index == cfg.rotations - 1'b1) : (step == 3'd4));
   assign limb_done = (state == KsFinish && fire && finish_last_step && poly && last_inner &&
                       !cfg.after) || (state == KsWeight && weight_output_done && last_output);
+
+  // Step from the second polynomial of one output to the first of the next,
+  // registered from call fields that settle long before the first store
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_output_step <= '0;
+    end else begin
+      next_output_step <= cfg.out_stride - cfg.out_poly_bytes;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -453,8 +464,7 @@ module snk_ks
               step <= '0;
               poly <= !poly;
               if (!cfg.after) begin
-                store_addr <= store_addr + (poly ? cfg.out_stride - cfg.out_poly_bytes :
-                    cfg.out_poly_bytes);
+                store_addr <= store_addr + (poly ? next_output_step : cfg.out_poly_bytes);
               end
               if (poly) begin
                 output_index <= output_index + 1'b1;
@@ -488,7 +498,7 @@ module snk_ks
               store_addr <= store_addr + cfg.out_poly_bytes;
             end
             if (step == 3'd4) begin
-              store_addr <= store_addr + cfg.out_stride - cfg.out_poly_bytes;
+              store_addr <= store_addr + next_output_step;
             end
             if (weight_output_done) begin
               step <= '0;
