@@ -285,10 +285,11 @@ module snk_ks_uop
   operand_t acc_q_limb;
   operand_t ws_coef;
   operand_t ws_acc;
-  logic [AxiAddrW-1:0] coef_spill_addr;
-  logic [AxiAddrW-1:0] acc_spill_addr;
-  logic [AxiAddrW-1:0] out_spill_addr;
+  logic [AxiAddrW-1:0] coef_spill_offset;
+  logic [AxiAddrW-1:0] acc_spill_offset;
+  logic [AxiAddrW-1:0] out_spill_offset;
   logic [AxiAddrW-1:0] out_addr;
+  logic [AxiAddrW-1:0] out_offset;
 
   assign c1_limb = operand(
       RegC1, slot_row(base_row[PoolC1], cfg.log_slot_rows, SlotW'(index)), 1'b0
@@ -312,10 +313,14 @@ module snk_ks_uop
   );
   assign ws_coef = operand(RegWsCoef, base_row[PoolC0], 1'b0);
   assign ws_acc = operand(RegWsAccP, base_row[PoolC0], 1'b0);
-  assign coef_spill_addr = spill_limb_addr(cfg.spill_addr, cfg.log_n, WsLimbW'(index));
-  assign acc_spill_addr = spill_limb_addr(cfg.spill_addr, cfg.log_n, acc_spill_slot);
-  assign out_spill_addr = spill_limb_addr(cfg.out_spill_addr, cfg.log_n, out_slot);
-  assign out_addr = cfg.spill_out ? out_spill_addr : store_addr;
+
+  // Spilled limbs go out as the workspace base and the limb's offset, and the
+  // emit stage adds the two
+  assign coef_spill_offset = spill_limb_offset(cfg.log_n, WsLimbW'(index));
+  assign acc_spill_offset = spill_limb_offset(cfg.log_n, acc_spill_slot);
+  assign out_spill_offset = spill_limb_offset(cfg.log_n, out_slot);
+  assign out_addr = cfg.spill_out ? cfg.out_spill_addr : store_addr;
+  assign out_offset = cfg.spill_out ? out_spill_offset : '0;
 
   // Micro-ops of the limb loop
   always_comb begin
@@ -396,7 +401,7 @@ module snk_ks_uop
           emit = transform_step(emit, 1'b0, tmp_read, cfg.spill ? ntt_out_write : coef_stage,
                                 scratch_operand);
         end else begin
-          emit = store_step(emit, ntt_out_read, ws_coef, coef_spill_addr, '0);
+          emit = store_step(emit, ntt_out_read, ws_coef, cfg.spill_addr, coef_spill_offset);
         end
       end
 
@@ -410,7 +415,8 @@ module snk_ks_uop
           emit.uop.op = DmaOpLoad;
           emit.uop.src[0] = operand(RegWsCoef, base_row[PoolC0], coef_ws_last);
           emit.uop.dst[0] = coef_stage;
-          emit.uop.mem_addr = spill_limb_addr(cfg.spill_addr, cfg.log_n, coef_spill_slot);
+          emit.uop.mem_addr = cfg.spill_addr;
+          emit.mem_offset = spill_limb_offset(cfg.log_n, coef_spill_slot);
         end else if (step == 3'd0) begin
           emit.uop.unit = UNIT_BCONV;
           emit.uop.op = BconvOpConvert;
@@ -491,7 +497,8 @@ module snk_ks_uop
               emit.uop.src[0] = operand(RegWsAccP, base_row[PoolC0], acc_ws_last);
               emit.uop.src[1] = '0;
               emit.uop.dst[0] = acc_stage;
-              emit.uop.mem_addr = acc_spill_addr;
+              emit.uop.mem_addr = cfg.spill_addr;
+              emit.mem_offset = acc_spill_offset;
             end
           end
           3'd1: emit = transform_step(emit, 1'b1, tmp_read, ntt_out_write, scratch_operand);
@@ -500,7 +507,7 @@ module snk_ks_uop
                                 cfg.after ? moddown_operand : finish_dst);
           end
           default: begin
-            emit = store_step(emit, finish_dst, out_store_ws, out_addr, '0);
+            emit = store_step(emit, finish_dst, out_store_ws, out_addr, out_offset);
             emit.uop.src[0].last_read = 1'b1;
           end
         endcase
@@ -514,7 +521,7 @@ module snk_ks_uop
         end else if (step == 3'd1) begin
           emit = transform_step(emit, 1'b0, tmp_read, ntt_out_write, scratch_operand);
         end else begin
-          emit = store_step(emit, ntt_out_read, ws_acc, acc_spill_addr, '0);
+          emit = store_step(emit, ntt_out_read, ws_acc, cfg.spill_addr, acc_spill_offset);
         end
       end
 
@@ -542,8 +549,10 @@ module snk_ks_uop
           emit.uop.src[0] = weight_dst;
           emit.uop.src[0].last_read = 1'b1;
           emit.uop.dst[0] = out_store_ws;
-          emit.uop.mem_addr = cfg.spill_out ?
-              spill_limb_addr(cfg.out_spill_addr, cfg.log_n, weight_out_slot) : store_addr;
+          emit.uop.mem_addr = out_addr;
+          if (cfg.spill_out) begin
+            emit.mem_offset = spill_limb_offset(cfg.log_n, weight_out_slot);
+          end
         end
       end
 
