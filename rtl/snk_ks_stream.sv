@@ -41,6 +41,8 @@ module snk_ks_stream
   logic                         source_select;
   logic                         store_select;
   logic          [AxiAddrW-1:0] load_addr;
+  logic          [AxiAddrW-1:0] input_c1_addr;
+  logic          [AxiAddrW-1:0] input_d1_addr;
 
   // Group, position and pass
   logic          [  CountW-1:0] group;
@@ -102,8 +104,23 @@ module snk_ks_stream
   assign loop.weight_addr = weight_addr;
   assign loop.load_addr = load_addr;
   assign loop.input_limb_offset = input_limb_offset;
+  assign loop.input_c1_addr = input_c1_addr;
+  assign loop.input_d1_addr = input_d1_addr;
 
   stream_decode_t decode;
+
+  // Bases of c1 and d1 in the input, a cycle behind the call fields. The
+  // tensor object of a MUL is placed before the MUL's pre-pass starts, and no
+  // input load comes before the third cycle after start.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      input_c1_addr <= '0;
+      input_d1_addr <= '0;
+    end else begin
+      input_c1_addr <= decode.input_base + cfg.out_poly_bytes;
+      input_d1_addr <= decode.input_base + (cfg.out_poly_bytes << 1);
+    end
+  end
 
   snk_ks_stream_decode u_decode (
       .cfg     (cfg),

@@ -340,8 +340,8 @@ module snk_ks_stream_uop
           emit.mem_offset = spill_limb_offset(
               cfg.log_n, ((step == 3'd0) ? '0 : WsLimbW'(cfg.num_q)) + WsLimbW'(limb));
         end else begin
-          emit.uop.mem_addr = input_base + ((step == 3'd0) ? '0 : (step == 3'd1) ?
-              cfg.out_poly_bytes : cfg.out_poly_bytes << 1);
+          emit.uop.mem_addr = (step == 3'd0) ? input_base : (step == 3'd1) ?
+              loop.input_c1_addr : loop.input_d1_addr;
           emit.mem_offset = input_limb_offset;
         end
       end

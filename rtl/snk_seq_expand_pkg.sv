@@ -206,6 +206,8 @@ package snk_seq_expand_pkg;
     logic [AxiAddrW-1:0] weight_addr;
     logic [AxiAddrW-1:0] load_addr;
     logic [AxiAddrW-1:0] input_limb_offset;
+    logic [AxiAddrW-1:0] input_c1_addr;
+    logic [AxiAddrW-1:0] input_d1_addr;
   } stream_loop_t;
 
   // Loop predicates that the builder gives back to the streamed key switch
