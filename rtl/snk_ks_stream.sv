@@ -43,6 +43,7 @@ module snk_ks_stream
   logic          [AxiAddrW-1:0] load_addr;
   logic          [AxiAddrW-1:0] input_c1_addr;
   logic          [AxiAddrW-1:0] input_d1_addr;
+  logic          [AxiAddrW-1:0] out_offset;
 
   // Group, position and pass
   logic          [  CountW-1:0] group;
@@ -106,6 +107,7 @@ module snk_ks_stream
   assign loop.input_limb_offset = input_limb_offset;
   assign loop.input_c1_addr = input_c1_addr;
   assign loop.input_d1_addr = input_d1_addr;
+  assign loop.out_offset = out_offset;
 
   stream_decode_t decode;
 
@@ -119,6 +121,16 @@ module snk_ks_stream
     end else begin
       input_c1_addr <= decode.input_base + cfg.out_poly_bytes;
       input_d1_addr <= decode.input_base + (cfg.out_poly_bytes << 1);
+    end
+  end
+
+  // Offset of the current output, a cycle behind its index. Its store comes
+  // at least two cycles after the index moves, in StFinish as in StWeight.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_offset <= '0;
+    end else begin
+      out_offset <= decode.out_offset;
     end
   end
 

@@ -172,7 +172,7 @@ module snk_ks_stream_uop
   assign out_limb = decode.out_limb;
   assign parked_limb = decode.parked_limb;
   assign out_base = decode.out_base;
-  assign out_offset = decode.out_offset;
+  assign out_offset = loop.out_offset;
   assign input_base = decode.input_base;
   assign input_from_copy = decode.input_from_copy;
 

@@ -208,6 +208,7 @@ package snk_seq_expand_pkg;
     logic [AxiAddrW-1:0] input_limb_offset;
     logic [AxiAddrW-1:0] input_c1_addr;
     logic [AxiAddrW-1:0] input_d1_addr;
+    logic [AxiAddrW-1:0] out_offset;
   } stream_loop_t;
 
   // Loop predicates that the builder gives back to the streamed key switch
