@@ -65,7 +65,9 @@ module snk_seq_layer_add
     placed_in.last_read = last;
   end
 
-  // Load z, load the placement, add, store
+  // Load z, load the placement, add, store. Each address goes out as the
+  // call's base and the limb offset, and the emit stage adds the two, since
+  // the layer walker forms the bases from its own state.
   always_comb begin
     emit = '0;
     emit.sel = ConstNone;
@@ -81,14 +83,16 @@ module snk_seq_layer_add
         emit.uop.op = DmaOpLoad;
         emit.uop.src[0] = ws_operand(z_in, base_row[PoolC0]);
         emit.uop.dst[0] = z_operand;
-        emit.uop.mem_addr = call.ct_in_addr + offset;
+        emit.uop.mem_addr = call.ct_in_addr;
+        emit.mem_offset = offset;
       end
       2'd1: begin
         emit.uop.unit = UNIT_DMA_RD;
         emit.uop.op = DmaOpLoad;
         emit.uop.src[0] = ws_operand(placed_in, base_row[PoolC0]);
         emit.uop.dst[0] = placed_operand;
-        emit.uop.mem_addr = call.weight_addr + offset;
+        emit.uop.mem_addr = call.weight_addr;
+        emit.mem_offset = offset;
       end
       2'd2: begin
         emit.uop.unit = UNIT_LANES;
@@ -105,7 +109,8 @@ module snk_seq_layer_add
         emit.uop.src[0] = store_operand;
         emit.uop.src[0].last_read = 1'b1;
         emit.uop.dst[0] = ws_operand(call.ws_out, base_row[PoolC0]);
-        emit.uop.mem_addr = call.ct_out_addr + offset;
+        emit.uop.mem_addr = call.ct_out_addr;
+        emit.mem_offset = offset;
       end
     endcase
   end
