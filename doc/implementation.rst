@@ -547,6 +547,20 @@ MUL job in 494,388 cycles).
      - 60,804.1
      - 11
      - ``u_expand.u_setup.cfg[161]`` to ``u_expand.s1_emit_uop[39]``
+   * - snk_seq
+     - cdda5f3
+     - 413,819
+     - 60,798.9
+     - -2
+     - ``u_expand.u_setup.u_sizes.out_poly_bytes[0]`` to
+       ``u_expand.u_call.s1_emit_uop[39]``
+   * - snk_seq
+     - 22ed767
+     - 423,145
+     - 62,491.5
+     - 33
+     - ``u_expand.u_setup.u_sizes.limb_bytes[0]`` to
+       ``u_expand.u_call.u_ks_stream.u_group.key_limb_next[39]``
 
 The latest paths that remain lie inside one multiplier or one group of eight
 lanes. The table below gives the figures without the margin.
@@ -602,6 +616,110 @@ unit-expand-stream, unit-expand-stream-2p14, unit-plan, top-red-rotsum,
 top-red-stream_layer, top-red-stream_in_place, top-red-mul_capacity,
 top-red-conv, top-mul_perf and top-keystream print the same logs, byte for
 byte, at commit 3a67bc7 as at commit 2816bc1, and the rows unit-expand-vl,
+unit-expand-stream-vl and unit-plan-vl differ only in their run times.
+
+The split of the expander into its call control, setup, sizes and checks
+drew the cells anew, and at commit cdda5f3 the sequencer missed the margin by
+2 ps (413,819 cells). Its latest path ran from the job sizes
+(``u_expand.u_setup.u_sizes.out_poly_bytes[0]``) into the emit stage's
+micro-op register (``u_expand.u_call.s1_emit_uop[39]``). We synthesized the
+unit again after each change, read the path report of the estimate, and
+fixed the paths that had under 30 ps to spare, until the estimate itself had
+more than that. A smaller margin would not last, because any edit moves the
+paths by tens of picoseconds. Each fix registers a constant of the call or
+takes a sum off an emitter's path, and no micro-op or cycle moves. The table
+gives the paths, which lie inside ``u_expand``, in the order in which the
+report showed them, with their slack under the margin at that point.
+
+.. list-table:: Sequencer paths under the margin after the split
+   :header-rows: 1
+
+   * - Path
+     - Slack (ps)
+     - Fix
+     - Commit
+   * - ``u_setup.u_sizes.out_poly_bytes[0]`` to ``u_call.s1_emit_uop[39]``
+     - -2
+     - The tensor pre-pass added one or two polynomial sizes to its bases for
+       the addresses of a1, b1, d2 and d1. Registers of these four addresses
+       (``a1_addr``, ``b1_addr``, ``d2_addr`` and ``d1_addr`` in
+       ``snk_seq_mul``) now follow the call fields a cycle behind.
+     - 242529b
+   * - ``u_plan.group_size[0]`` to
+       ``u_call.u_ks_stream.u_group.group_weight_step[38]`` and
+       ``group_rot_step[39]``
+     - -1 and 3
+     - Each step was one product of a stride and the group size J. It now
+       takes two cycles, the products of the low three and the high four bits
+       of J and then their sum.
+     - df67b38
+   * - ``u_setup.cfg[673]`` to ``u_call.u_ks_stream.u_group.group_weight_base[39]``
+     - 6
+     - ``group_weight_base`` added the weight address to
+       ``group_first_weight``, which now starts at the weight address instead
+       of 0, so ``group_weight_base`` takes a copy of it.
+     - 1557c81
+   * - ``u_setup.u_sizes.out_poly_bytes[0]`` to ``u_call.u_ks.store_addr[39]``
+     - 0
+     - The resident key switch stepped ``store_addr`` by the out stride less
+       the polynomial size, a sum of three. ``next_output_step`` now holds that
+       difference.
+     - c338990
+   * - ``u_setup.cfg[1384]`` to ``u_call.s1_emit_uop[39]``, through the resident
+       key switch's spilled output
+     - 17
+     - The spilled limbs' addresses were the workspace base plus the product
+       of the limb's index and size. ``snk_ks_uop`` now gives the base as the
+       micro-op's address and the product as its offset, which the emit stage
+       adds for every micro-op.
+     - 73614b5
+   * - ``u_setup.cfg[161]`` to ``u_call.s1_emit_uop[39]``, through the streamed
+       input loads
+     - 6
+     - The streamed key switch added one or two polynomial sizes to the input
+       base. ``input_c1_addr`` and ``input_d1_addr`` in ``snk_ks_stream`` now
+       hold these sums a cycle behind the call fields.
+     - 1ff34fd
+   * - ``u_call.u_ks_stream.u_loop.acc[0]`` to ``u_call.s1_mem_offset[39]``
+     - 17
+     - A streamed output's offset was the out stride times the output index,
+       formed in the cycle of its store. ``out_offset`` in ``snk_ks_stream``
+       now takes that product a cycle behind the index.
+     - 0cea815
+   * - ``u_layer.walk[1]`` to ``u_call.s1_emit_uop[39]``
+     - 19
+     - The layer adder added its limb offset to bases that the layer walker
+       forms from its own state. The offset now goes to the emit stage apart.
+     - 22ed767
+
+Every new register follows its inputs in every cycle, and each is read only
+once its inputs have held for a cycle. The tensor object's address settles
+when the plan is taken, which is when the pre-pass starts. The pre-pass loads
+a1 two cycles after its start at the earliest and stores d2 and d1 later
+still. Its key switch starts after the pre-pass, and no streamed input
+load comes before the third cycle after the start. The group size settles
+three cycles before the start, so both group steps hold their value from the
+cycle before it, and ``StGroupFind`` reads them one cycle after it. The
+output index of a streamed store moves at least two cycles before the store,
+in ``StFinish`` as in ``StWeight``. The other fields (sizes, strides and
+addresses of the call) settle in the setup, before the plan starts.
+
+Some paths on the way were plain steps of an address by a stride, which
+synthesis builds just fast enough. They went above 30 ps when the rest was
+built again, with no change of their own. Those were the overlap scan's
+``address[38]`` (12 ps), the resident rotation loop's ``weight_rot_addr[39]``
+(11 ps), the key switch's ``weight_obj_addr[39]`` (13 ps) and the streamed
+loop's ``key_addr[39]`` (13 ps). At commit 22ed767 the sequencer meets the
+clock under the margin with 33 ps to spare (144 ps against the clock,
+423,145 cells), by its own target with 4 threads in 166 s of CPU time and
+2,534 MB. The latest path is such a step too. It runs from the limb size
+(``u_expand.u_setup.u_sizes.limb_bytes[0]``) into the next limb offset of
+the streamed key (``u_expand.u_call.u_ks_stream.u_group.key_limb_next[39]``).
+The rows unit-expand, unit-expand-64, unit-expand-stream,
+unit-expand-stream-2p14, unit-plan, top-red-rotsum, top-red-stream_layer,
+top-red-stream_in_place, top-red-mul_capacity, top-red-conv, top-mul_perf and
+top-keystream print the same logs, byte for byte, at commit 22ed767 as at
+commit cdda5f3, cycle counts included. The rows unit-expand-vl,
 unit-expand-stream-vl and unit-plan-vl differ only in their run times.
 
 Full-build scratchpad in parts
