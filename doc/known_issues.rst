@@ -89,20 +89,19 @@ Targets
        top-mul_accuracy, checked by ``dv/model/mul_accuracy.py``.
    * - Core clock, 450 MHz on ASAP7
      - no negative slack
-     - Met by the synthesis estimate of every unit (``make synth``, figures
-       in the implementation document). The command unit, the mover, the
-       automorphism unit, the power controller and every scratchpad part
-       were synthesized under the 111 ps setup margin on commit 4d946bb and
-       keep 111 ps or more against the clock. The sequencer and the lanes
-       are at margin 0 on commit 25b80d9, and the NTT unit and the converter
-       on commit d93cdf8. The margins are thin in the NTT unit
-       (0 ps), the converter (2 ps) and the sequencer (5 ps, 36 ps before
-       the MUL job), so another draw of the cells can miss. The converter missed by 2 ps before its multipliers' shared
-       operands were registered once per group of eight lanes. The
-       sequencer missed by 186 ps when the streamed placement was first
-       built. Three address values of the streamed key switch formed a cycle
-       ahead and an add moved into its emit stage brought it to 36 ps. The
-       full build is not laid out. With the grant and the bank's ready
+     - Met by the synthesis estimate of every unit and scratchpad part
+       under a setup margin of 111 ps (5% of the period), so each keeps 111
+       ps or more against the clock (``make synth``, summary in the
+       implementation document, section "Synthesis of the full build"). The
+       sequencer's row is from the final RTL of the module split, commit
+       f3d17c3, and the other rows from commit 2816bc1, whose RTL of those
+       units is the same. The thinnest rows under the margin are the
+       scratchpad's arbiter part (3 ps), the converter (19 ps), the NTT
+       unit (25 ps) and the sequencer (33 ps). The sequencer missed by 110
+       ps under the margin before the change that closed it, and its address
+       steps moved by tens of picoseconds from one edit to the next, so a
+       later change can take it under the margin again. The full build is
+       not laid out. With the grant and the bank's ready
        registered, the write data picked in each bank and the port queues
        popped by pointer, the grant path's four
        segments fit on a full-size floorplan by the wire estimate (``make
@@ -111,7 +110,7 @@ Targets
        from it to the pop of a port queue, and 1,532 ps from a launch
        register to a corner half-bank's access and data registers, against
        2,222 ps. The crossbar part's STA gives 151.4 ps of setup at WC on
-       commit 4d946bb.
+       commit 2816bc1.
    * - Layout of the reduced build
      - every net routed, no DRC violation, no negative slack, routed netlist
        equal to the RTL
@@ -226,10 +225,6 @@ Weaknesses
   (three limbs) repeats the two-limb decryption's loop, and the rotation
   loop's states for [P]·c0 and [P]·d1 differ only in their operand. Each
   could be one piece of code, which would be a change with its own tests.
-* The streamed key switch's micro-op builder repeats parts of the resident
-  one's (the multiply, transform and store steps of a limb end, for
-  example), written out again for its own operands. A shared function would
-  serve both, but it is an RTL change with its own closure.
 * The simulator printed a note that it hit an internal fault and started
   anew in one earlier run of the 2^16 layer with one keyed call (commit
   687f10a). That run still matched the model, but took about twice the CPU
@@ -311,12 +306,10 @@ Weaknesses
   time grows much faster than the number of input ports that carry an input
   delay, and the part has 18,854 port bits. For the same reason the bank's timing model
   takes about 4.6 minutes of wall time for each corner.
-* Some full-build margins are thin by the synthesis estimate: the NTT unit
-  0 ps and the converter 2 ps at commit d93cdf8, and the sequencer 5 ps and
-  the lanes 10 ps at commit 25b80d9, all at margin 0. Under the 111 ps
-  margin the arbiter part has 3 ps (114 ps against the clock) at commit
-  4d946bb, the least of the control units and scratchpad parts. The full build
-  is not laid out, so these are not confirmed by a layout.
+* The full-build margins under the 111 ps setup margin are thin in the
+  scratchpad's arbiter part (3 ps), the converter (19 ps), the NTT unit
+  (25 ps) and the sequencer (33 ps) by the synthesis estimate. The full
+  build is not laid out, so these are not confirmed by a layout.
 * The random test (rows top-random-s* and top-red-random-s*) draws jobs at
   N = 2^12 only, to keep each row to a few minutes. Its draw is weighted by
   the model's own CAPACITY prediction, so four in five jobs that the model
