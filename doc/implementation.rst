@@ -1062,6 +1062,24 @@ snk_seq with both halves as black boxes, synthesize to the same netlists, byte
 for byte, as at commit b11432d, the last before the MUL job. They keep their
 rows.
 
+The lanes' operands registered per group of eight lanes and the converter's
+registered accumulator sums (commits 6c31804 and 023d82a) changed those two
+units, so both were laid out again and proved from the RTL of commit 61c0023
+with ``PNR_UNITS="snk_lanes snk_bconv"``. That build folder is gone, so their
+rows give the slacks, the unrouted nets, the DRC count and the proofs as the
+run printed them, and the cell counts of the same RTL from the synthesis of
+``make gate`` at commit 0b0e4d6, but no instance counts.
+
+The split of the expander into smaller modules and the timing changes of the
+sequencer (the last RTL change at commit 22ed767) changed only the expander's
+RTL, so it was laid out again from the RTL of commit f3d17c3, with the
+targets of ``make pnr`` for ``PNR_UNITS="snk_seq_expand snk_seq_dispatch"``
+and their proofs (349 s of wall time for the layout and 82 s for the proof).
+The dispatcher's reduced netlist there is the same, byte for byte, as at
+commit 2816bc1, from which it was laid out and proved again (543 s of wall
+time and 6.3 GB) because the build folder had no earlier layout. The other
+units keep their rows.
+
 .. list-table:: Reduced build after routing (ps)
    :header-rows: 1
 
@@ -1086,12 +1104,12 @@ rows.
      - 0
      - proved
    * - snk_seq_expand
-     - 70,877
-     - 211,843
-     - 16.3
-     - 97.5
-     - 677.2
-     - 33.4
+     - 71,686
+     - 213,888
+     - 41.2
+     - 87.1
+     - 679.5
+     - 27.4
      - 0
      - 0
      - proved from reset
@@ -1136,12 +1154,12 @@ rows.
      - 0
      - proved
    * - snk_lanes
-     - 79,048
-     - 255,454
-     - 111.9
-     - 95.7
-     - 756.5
-     - 31.5
+     - 78,899
+     - not kept
+     - 95.9
+     - 97.1
+     - 737.2
+     - 25.0
      - 0
      - 0
      - proved
@@ -1156,12 +1174,12 @@ rows.
      - 0
      - proved
    * - snk_bconv
-     - 92,749
-     - 294,433
-     - 63.7
-     - 91.5
-     - 725.7
-     - 31.5
+     - 93,929
+     - not kept
+     - 106.7
+     - 87.5
+     - 741.2
+     - 30.2
      - 0
      - 0
      - proved
@@ -1404,7 +1422,10 @@ which it passes on from the context read data (``rd.rsp_data``). At commit
 458 crossings with a timed path, the path back through the dispatcher
 included. The other 36 bits are bits of ``uop`` tied to constants.
 
-At commit 25b80d9, with the MUL job, the two halves join at WC with
+At commit f3d17c3, after the split, the two halves join at WC with 77.1 ps
+to spare at ``idle``, over 486 crossings, where the expander's side gives
+575.4 ps to its layer walker's ``group`` register. At commit 25b80d9, with
+the MUL job, the two halves joined at WC with
 166.3 ps to spare at ``prime_we``, over 486 crossings with a timed path
 (``make $(BUILD)/syn/reduced/snk_seq_wiring/join.txt``). The dispatcher's
 netlist is the same as at commit 56967b8, but the join reads the port slacks

@@ -120,12 +120,14 @@ Targets
        placement changed were laid out again at commit 56967b8, the
        expander once more at commit ad250c0, and the command unit, the
        expander and the lanes, which the MUL job changed, at commit 25b80d9,
-       whose RTL is the current one.
+       the lanes and the converter with their registered operands at commit
+       61c0023, and the expander, which the module split and the sequencer's timing
+       changes touched, at commit f3d17c3, whose RTL is the current one.
        The sequencer is laid out and proved as its expander and dispatcher,
-       from reset, and the two join at WC with 166.3 ps to spare without the
-       wire between them (175.0 ps before the MUL job). snk_spad, on its own macro placement, closes with
+       from reset, and the two join at WC with 77.1 ps to spare without the
+       wire between them (166.3 ps before the split). snk_spad, on its own macro placement, closes with
        59.6 ps of setup at WC and 25.6 ps of hold at BC. The least setup
-       slack at WC is 16.3 ps (snk_seq_expand) and the least hold slack at
+       slack at WC is 41.2 ps (snk_seq_expand) and the least hold slack at
        BC 16.7 ps (snk_seq_dispatch).
    * - Coverage
      - 90% of lines and branches
