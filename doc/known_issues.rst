@@ -61,19 +61,22 @@ Targets
        the arrays now sleep three cycles after the request).
    * - Accuracy
      - 2^-20 mean, 2^-16 maximum
-     - Met by ``make accuracy`` at commit 9442b97, whose RTL is the
+     - Met by ``make accuracy`` at commit ebce36b, whose RTL is the
        current one: 2^-24.17 mean and 2^-21.72 maximum against NumPy, in a
        run of 45,008,826 cycles (the same as in release 1.0) with read data
-       on 48.4% of them, which took 81 minutes in the simulator on one core.
+       on 48.4% of them, which took 38 minutes of wall time in the
+       simulator.
    * - Streamed rotation sum at N = 2^16 on 32 limbs, read data valid
      - at least 80% (an aim of the microarchitecture document, not a
        requirement)
-     - Met: 90.1% in ``make stream-rotsum`` at commit 9442b97, whose RTL is
-       the current one (19,409,516 cycles, the same as at commit 049a273
-       before the MUL job, NTT enable off 81.1%, converter off 81.3%, no bank
-       awake without live data beyond its wake window). The layer with one
-       keyed call read on 82.2% of its cycles at commit 049a273 (``make
-       stream-conv``) and was not run on the current RTL. These targets run
+     - Met: 90.1% in ``make stream-rotsum`` at commit 9442b97 (19,409,516
+       cycles, the same as at commit 049a273 before the MUL job, NTT enable
+       off 81.1%, converter off 81.3%, no bank awake without live data
+       beyond its wake window). At commit ebce36b, whose RTL is the current
+       one, the layer with one keyed call read on 82.2% of its 23,390,929
+       cycles (``make stream-conv``) and the layer with a keyed call of every
+       kind on 80.5% of its 49,661,961 cycles (``make stream-layer``), the
+       same cycles as at commit 049a273, both bit-exact. These targets run
        outside CI.
    * - MUL at N = 2^14 on 12 limbs, 4 special, dnum 3, with RESCALE
      - at most 500,000 cycles from the doorbell to the completion record (an
@@ -169,9 +172,9 @@ Weaknesses
   kind at N = 2^16 on 32 limbs are make targets (``make stream-rotsum``,
   ``make stream-conv``, ``make stream-layer``) of half an hour to an hour of
   CPU time each. All three passed bit-exact on commit 049a273, in 19.4 M,
-  23.4 M and 49.7 M cycles, and the rotation sum again, in the same cycles,
-  on commit 9442b97, whose RTL is the current one. The two layers were not
-  run on the MUL job's RTL. The MUL at N = 2^16 on 32 limbs (``make
+  23.4 M and 49.7 M cycles, the rotation sum again, in the same cycles, on
+  commit 9442b97, and the two layers again, in the same cycles, on commit
+  ebce36b, whose RTL is the current one. The MUL at N = 2^16 on 32 limbs (``make
   stream-mul``, 11.7 M cycles) also runs only outside CI. In CI the full build streams one call at 2^16 on
   3 limbs (top-stream_2p16), and the reduced build streams at 2^12 on up to
   32 limbs. The Verilator run of top-red-all_limbs is in ``make
