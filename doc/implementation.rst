@@ -1612,7 +1612,17 @@ and the earlier runs at commits b4464fc and 9429f6b gave the same lists. Note th
 Results
 ~~~~~~~
 
-``make gate`` passes on commit 25b80d9, which adds the MUL job. Its netlists
+``make gate`` passes on commit ebce36b, the final RTL of the module split and
+the sequencer's timing changes, run as one target with ``make -j2 gate`` on
+six cores of the build machine beside the layouts, the long streamed runs and
+the accuracy layer. Only the sequencer's netlist is new there. The nine unit
+runs took 29 s of wall time and 25 CPU-seconds (0.71 GB at most), the
+register test 11 s and 9 CPU-seconds (1.32 GB), and the rotation sum 1,709 s
+and 1,205 CPU-seconds (1.68 GB). Its record came after 581,756 cycles at
+1,165,917 ns, and the RTL run of the same job on that RTL gave the same
+record.
+
+Before that, ``make gate`` passed on commit 25b80d9, which adds the MUL job. Its netlists
 of the command unit, the sequencer and the lanes are new, and the other six
 are the same, byte for byte, as at commit b11432d. The three parts ran as
 their own targets on two cores of the shared build machine, and for about 25

@@ -134,11 +134,11 @@ Targets
        BC 16.7 ps (snk_seq_dispatch).
    * - Coverage
      - 90% of lines and branches
-     - Met. ``make coverage`` in the run of ``.ci/run`` on commit 4feb452,
-       whose RTL is the current one, gives 99.5% of lines (5,812 of 5,843)
-       and 98.4% of branches (1,886 of 1,916) over every RTL file, merged
-       from the Verilator rows of ``dv/tests.txt`` (unit tests and top-level
-       tests on both builds), and hits all 71 cover points. The lowest file
+     - Met. ``make coverage`` on commit 0b0e4d6, whose RTL is the current
+       one, gives 99.5% of lines (5,768 of 5,795) and 98.6% of branches
+       (1,913 of 1,940) over every RTL file, merged from the Verilator rows
+       of ``dv/tests.txt`` (unit tests and top-level tests on both builds),
+       and hits all 71 cover points. The lowest file
        is snk_seq_layer.sv at 90.7% of branches.
 
 Limits
@@ -387,7 +387,7 @@ Weaknesses
   The fault rows of the random test also make the DR-15 case and an AXI_WR
   record at the top level on the full build (seeds 106 and 135), in the
   simulator only.
-* 29 lines and 30 branches are hit by no test in ``make coverage``, and the
+* 27 lines and 27 branches are hit by no test in ``make coverage``, and the
   test documentation (section Unreached lines and branches) gives each with
   its reason. Most are in the sequencer's handling of layer errors and
   stops: the layer walker's shape and workspace checks, its field check,
