@@ -230,6 +230,13 @@ Weaknesses
   (three limbs) repeats the two-limb decryption's loop, and the rotation
   loop's states for [P]·c0 and [P]·d1 differ only in their operand. Each
   could be one piece of code, which would be a change with its own tests.
+* The streamed key switch's micro-op builder (``snk_ks_stream_uop``) copies
+  every field of its decode and loop structures into a local name of its
+  own, which repeats the structures' field lists, and its loop control
+  (``snk_ks_stream_loop``) repeats the resident rotation loop's key, weight
+  and table steps for its own states. Reading the fields in place, and one
+  shared step for both loops, would serve. Each is an RTL change with its own
+  closure.
 * The simulator printed a note that it hit an internal fault and started
   anew in one earlier run of the 2^16 layer with one keyed call (commit
   687f10a). That run still matched the model, but took about twice the CPU
