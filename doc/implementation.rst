@@ -1947,6 +1947,44 @@ which a 900 s wall-clock limit nearly cut off. The longest row is now
 CPU-seconds until then, and it was raised so that a slower or busier
 machine does not end that row.
 
+The last run before landing is that of commit f3d17c3, whose RTL and tests
+are those of the final change. It passed in 62 minutes on a fresh clone with
+an empty home folder, pinned to two cores (``taskset -c 0,1``) while the
+accuracy layer, the long streamed runs, the layouts, the gate-level runs and
+the mutant proofs of the same RTL kept the other six cores busy. Its ``make
+test`` ran 191 rows from 44 builds, 2 of them known failures, and ``make
+mutants`` the 80 rows (70 killed, 9 proved equivalent, 1 waived). Against
+the run of commit 6e66f77 below, ``make test`` took 6,052 CPU-seconds where
+that run took 5,094. The random test's fault seeds now draw MUL jobs, and the
+streamed abort row waits for a read burst in flight. The other six cores
+were busier this time, and how much of the difference that load makes was
+not measured.
+
+.. list-table:: ``.ci/run`` on commit f3d17c3, two cores
+   :header-rows: 1
+
+   * - Step
+     - Wall time
+     - CPU-seconds
+   * - ``make lint``
+     - 13 s
+     - 18
+   * - ``make test``
+     - 3,031 s
+     - 6,052
+   * - ``make elab``
+     - 2 s
+     - 2
+   * - ``make formal``
+     - 70 s
+     - 125
+   * - ``make mutants``
+     - 592 s
+     - 1,181
+   * - Whole run
+     - 3,724 s
+     - 7,393
+
 .. list-table:: ``.ci/run`` on commit 6e66f77, two cores
    :header-rows: 1
 

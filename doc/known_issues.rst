@@ -69,11 +69,12 @@ Targets
    * - Streamed rotation sum at N = 2^16 on 32 limbs, read data valid
      - at least 80% (an aim of the microarchitecture document, not a
        requirement)
-     - Met: 90.1% in ``make stream-rotsum`` at commit 9442b97 (19,409,516
-       cycles, the same as at commit 049a273 before the MUL job, NTT enable
+     - Met: 90.1% in ``make stream-rotsum`` at commit 0b0e4d6, whose RTL is
+       the current one (19,409,516 cycles, the same as at commits 049a273
+       and 9442b97, NTT enable
        off 81.1%, converter off 81.3%, no bank awake without live data
-       beyond its wake window). At commit ebce36b, whose RTL is the current
-       one, the layer with one keyed call read on 82.2% of its 23,390,929
+       beyond its wake window). At commit ebce36b, with the same RTL, the
+       layer with one keyed call read on 82.2% of its 23,390,929
        cycles (``make stream-conv``) and the layer with a keyed call of every
        kind on 80.5% of its 49,661,961 cycles (``make stream-layer``), the
        same cycles as at commit 049a273, both bit-exact. These targets run
@@ -162,8 +163,8 @@ whole-block layout.
 Weaknesses
 ----------
 
-* ``make coverage`` no longer runs in CI, which took 53 minutes on two
-  cores on commit 6e66f77 (implementation document, section "Continuous
+* ``make coverage`` no longer runs in CI, which took 62 minutes on two
+  cores on commit f3d17c3 (implementation document, section "Continuous
   integration"). CI still builds and runs every Verilator row, but a change
   that lowers line, branch or cover-point coverage is found only when the
   change is closed and the coverage target is run.
@@ -172,9 +173,8 @@ Weaknesses
   kind at N = 2^16 on 32 limbs are make targets (``make stream-rotsum``,
   ``make stream-conv``, ``make stream-layer``) of half an hour to an hour of
   CPU time each. All three passed bit-exact on commit 049a273, in 19.4 M,
-  23.4 M and 49.7 M cycles, the rotation sum again, in the same cycles, on
-  commit 9442b97, and the two layers again, in the same cycles, on commit
-  ebce36b, whose RTL is the current one. The MUL at N = 2^16 on 32 limbs (``make
+  23.4 M and 49.7 M cycles, and all three again, in the same cycles, on
+  commits 0b0e4d6 and ebce36b, whose RTL is the current one. The MUL at N = 2^16 on 32 limbs (``make
   stream-mul``, 11.7 M cycles) also runs only outside CI. In CI the full build streams one call at 2^16 on
   3 limbs (top-stream_2p16), and the reduced build streams at 2^12 on up to
   32 limbs. The Verilator run of top-red-all_limbs is in ``make
