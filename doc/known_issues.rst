@@ -336,13 +336,17 @@ Weaknesses
   drawn micro-op. The row top-red-abort_complete aims aborts at every cycle
   from 11 before to 8 after a job's header write, which covers the cycle in
   which the job completes.
-* ``make mutants`` on commit 4feb452 killed 67 of the 75 mutants, found 7
-  proved equivalent and 1 waived (M12, a lost overlap that no specified
-  figure covers). On commit 91e4afb, before the MUL job, it killed 53 of 61. The proofs of M04 and M47 came after that run of ``make
-  mutants-proofs`` (commit c0c5101) and each passed on its own through the
-  proof script. M04's proof
+* ``make mutants`` in the CI run of commit f3d17c3 killed 70 of the 80
+  mutants, found 9 proved equivalent and 1 waived (M12, a lost overlap that
+  no specified figure covers). Every proof of ``equivalent.txt`` passed
+  again on commit 0b0e4d6, whose RTL is the current one. M04's proof had
+  stopped elaborating after the MUL job and the split of the streamed key
+  switch, because its file list lacked the new modules, and was mended with
+  the expander's split. M04's proof
   covers the expander at the reduced build's parameters, with its
-  unchanged sub-units as black boxes, and M47's the converter at 8 lanes.
+  unchanged sub-units as black boxes, M47's and M79's the converter at 8
+  lanes and M78's the lanes' datapath at 8 lanes. M66 and M69 left the
+  table because the folds of the split removed their lines.
 * Mutant M07's equivalence proof holds for the three parameter sets proved.
   A larger scratchpad would need the proof again.
 * The scratchpad's row fields are 18 bits in the full build, enough for the
