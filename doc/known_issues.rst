@@ -237,6 +237,15 @@ Weaknesses
   and table steps for its own states. Reading the fields in place, and one
   shared step for both loops, would serve. Each is an RTL change with its own
   closure.
+* Some repetition is left in the sequencer after the module split. In the
+  plan's PlanLimbs step, ``out_offset``, ``digit_offset`` and ``own_limbs``
+  each restate the same leading terms, where each could add one term to the
+  one before. The job shape's ``ws_mul_addr`` always equals
+  ``ws_copy_addr``, so the field could go. The tensor object's d2 and d1
+  addresses of a MUL are registered both in ``snk_seq_mul`` and, as the
+  input's c1 and d1 bases, in ``snk_ks_stream``. The streamed input base is
+  formed in both ``snk_ks_stream_decode`` and ``snk_ks_stream_loop``. None
+  changes behaviour, and each is an RTL change with its own closure.
 * The simulator printed a note that it hit an internal fault and started
   anew in one earlier run of the 2^16 layer with one keyed call (commit
   687f10a). That run still matched the model, but took about twice the CPU
