@@ -89,10 +89,11 @@ Register port
 
 The register port is an AXI4-Lite subordinate with 32-bit data and a 12-bit
 address. It handles one write and one read at a time. The write address and
-write data may arrive in either order, but write data is accepted only in the
-cycle that the write address is accepted or later, so a write data beat may
-wait for its address. ``awprot`` and ``arprot`` are ignored, and address bits
-[1:0] are ignored.
+write data may arrive in either order, but write data is accepted only from
+the cycle after the write address is accepted, so a write data beat offered
+with or before its address waits at least one cycle. ``s_axil_wready``
+therefore depends on no input. ``awprot`` and ``arprot`` are ignored, and
+address bits [1:0] are ignored.
 
 A register is written whole. A write with ``wstrb`` other than ``4'hF`` changes
 nothing and is answered with SLVERR. A write to an unmapped address, a
@@ -193,7 +194,9 @@ Bits   Field         Meaning
                      flight, or an error is being handled
 1      RUNNING       A job has been handed to the sequencer and has not completed
 2      HALTED        An error has been posted and not yet cleared
-3      QUIESCENT     The Q-channel has accepted a quiescence request
+3      QUIESCENT     ``qaccept_n`` is low: a quiescence request was accepted, or
+                     the engine has not yet left Q_STOPPED or Q_EXIT after a
+                     reset
 12:8   QUEUE_LEVEL   Jobs in the queue, 0 to 16, the running job not counted
 19:16  ERROR         Code of the posted error (see Errors), 0 when not halted
 ====== ============= ===========================================================
@@ -1116,10 +1119,11 @@ Reset
 cycles. While it is low, the clock enables of every gated domain are forced
 on, so every unit sees the reset edges, no port accepts a transfer
 (``s_axil_awready``, ``wready`` and ``arready`` are low, ``bvalid`` and
-``rvalid`` are low) and the manager drives no ``awvalid``, ``wvalid`` or
-``arvalid``. Reset clears every register of the map to its reset value,
-empties the job queue and the completion state, and returns the Q-channel to
-the run state (``qaccept_n`` high, ``qdeny`` low).
+``rvalid`` are low), the manager drives no ``awvalid``, ``wvalid`` or
+``arvalid``, and ``qaccept_n`` and ``qdeny`` are low. Each of these is low
+from the first cycle of the reset. Reset clears every register of the map to
+its reset value and empties the job queue and the completion state. The
+Q-channel leaves reset as the Low Power Interface requires (see Q-channel).
 
 The engine can be reset while the interconnect still holds transactions that
 it issued. After reset the manager therefore holds ``rready`` and ``bready``
@@ -1149,7 +1153,30 @@ reset in mid-traffic, which keeps the interconnect consistent, must last from
 ``snk_pkg::MinResetCycles`` (8) to 31 cycles. A cold reset may be given in
 mid-traffic only together with a reset of the interconnect.
 
-A register access in the first cycle after reset is accepted.
+The register port keeps a record of the access it has begun in the same
+way: a write address or write data that it holds, a read address that it
+holds, and a response that it owes with its code and read data. An engine
+reset does not clear the record, and a cold reset does. While ``rst_n`` is
+low the port offers no response. After the reset the port finishes what the
+record holds, so every access whose address was accepted before the reset
+gets exactly one response:
+
+* A response owed before the reset is offered again from the first cycle
+  after the release, with the code and data it had. The write it answers
+  took effect before the reset, which then cleared it like every register.
+* A read whose address was held is carried out in the first cycle after the
+  release, on the registers as the reset left them, and answered in the next.
+* A write whose address was held is carried out once its data is held, on
+  the registers as the reset left them, and answered with the outcome of
+  that write (for example OKAY for IRQ_ENABLE, whose new value then stands).
+  Write data that was still to come is accepted once the engine has left
+  Q_EXIT or Q_STOPPED (below).
+
+After the release the register port accepts no new address or write data
+until ``qaccept_n`` rises. With QREQn high at the release (Q_EXIT) that is
+the third cycle after it, so a register access offered in the first cycle
+after the reset is accepted two cycles later. With QREQn low at the release
+(Q_STOPPED) the access waits until QREQn rises and the engine returns to run.
 
 Power
 -----
@@ -1158,7 +1185,8 @@ Q-channel
 ~~~~~~~~~
 
 QREQn passes through a two-stage synchronizer. The Q-channel follows the
-usual four states. When the synchronized QREQn falls in the run state, the
+four states of the AMBA Low Power Interface. When the synchronized QREQn
+falls in the run state, the
 engine accepts (``qaccept_n`` falls) if it is idle and denies (``qdeny``
 rises) otherwise. It is idle when none of the following holds:
 
@@ -1175,6 +1203,24 @@ While accepted, STATUS.QUIESCENT is set, the register port accepts nothing,
 and no fetch or job starts. When QREQn rises again the engine raises
 ``qaccept_n`` and returns to run. After a denial the engine lowers ``qdeny``
 when QREQn rises.
+
+The engine drives ``qaccept_n`` and ``qdeny`` low during reset. The
+synchronizer resets to low, so the engine takes QREQn as low until the pin's
+own value has passed both stages. At the release the interface is therefore
+in Q_EXIT if QREQn is high, and the engine raises ``qaccept_n`` in the third
+cycle after the release, or in Q_STOPPED if QREQn is low, and the engine stays
+quiescent until QREQn rises and then raises ``qaccept_n`` as after an accept.
+``qdeny`` can rise only in Q_REQUEST, which the engine reaches only from run.
+A power manager that sees only the engine reset sees both outputs fall in the
+first reset cycle. From Q_RUN that is Q_EXIT, which ends in Q_RUN after the
+release. From Q_REQUEST or Q_DENIED it is Q_STOPPED, which lasts until the
+manager raises QREQn.
+
+What the engine owes the interconnect from before an engine reset does not
+wait for run. In Q_STOPPED after a reset the mover still closes an open write
+burst and drains for its window, and the register port still offers a
+response that it owed (see Reset). ``qactive`` stays high while any of this
+is left, so a power manager that follows ``qactive`` raises QREQn.
 
 ``qactive`` is high while any of the conditions above holds. It is also driven
 combinationally from ``s_axil_awvalid`` and ``s_axil_arvalid``, because the
@@ -1241,7 +1287,10 @@ RING_BASE or CPL_BASE write while enabled or busy  Refused with SLVERR. The ring
 RING_TAIL write of an index at or above RING_SIZE  Refused with SLVERR.
 Q-channel request and a register access together   Denied (``s_axil_awvalid`` or ``s_axil_arvalid`` high).
 Register access while quiescent                    Held (no ready) until QREQn rises and the engine returns to run.
-Write data before write address                    Write data waits until its address is accepted.
+Write data before or with its write address        Write data waits until the cycle after its address is accepted.
+Engine reset with a register access begun          The access gets exactly one response after the reset (see Reset).
+Engine reset while QREQn is low                    The engine leaves reset in Q_STOPPED and stays quiescent until
+                                                   QREQn rises.
 Reads and writes of the register port together     Independent. A read of a register written in the same cycle
                                                    returns either value (order is free).
 ROTSUM output over its input (ct_in)               Every output is computed from the input as it was when the job
