@@ -92,7 +92,7 @@ address. It handles one write and one read at a time. The write address and
 write data may arrive in either order, but write data is accepted only from
 the cycle after the write address is accepted, so a write data beat offered
 with or before its address waits at least one cycle. ``s_axil_wready``
-therefore depends on no input. ``awprot`` and ``arprot`` are ignored, and
+therefore depends on no input but ``rst_n``. ``awprot`` and ``arprot`` are ignored, and
 address bits [1:0] are ignored.
 
 A register is written whole. A write with ``wstrb`` other than ``4'hF`` changes
@@ -140,7 +140,8 @@ Offset      Name               Access Reset        Description
 0x008       BUILD0             RO     build        Build parameters, see below
 0x00C       BUILD1             RO     build        Build parameters, see below
 0x010       CTRL               RW     0            Control
-0x014       STATUS             RO     0            Status
+0x014       STATUS             RO     0x8          Status (QUIESCENT set until the Q-channel
+                                                   first reaches run, see Q-channel)
 0x020       RING_BASE_LO       RW     0            Command ring base, address bits [31:6]
 0x024       RING_BASE_HI       RW     0            Command ring base, address bits [39:32]
 0x028       RING_SIZE          RW     16           Ring entries, a power of two from 2 to 32768
@@ -1154,28 +1155,40 @@ reset in mid-traffic, which keeps the interconnect consistent, must last from
 mid-traffic only together with a reset of the interconnect.
 
 The register port keeps a record of the access it has begun in the same
-way: a write address or write data that it holds, a read address that it
-holds, and a response that it owes with its code and read data. An engine
-reset does not clear the record, and a cold reset does. While ``rst_n`` is
-low the port offers no response. After the reset the port finishes what the
-record holds, so every access whose address was accepted before the reset
-gets exactly one response:
+way: a held write address with its write data if that has arrived, a held
+read address, and an owed response with its code and read data. An engine
+reset does not clear the record, and a cold reset does. Nothing in the
+record changes while ``rst_n`` is low, so the record as the reset found it
+decides the outcome. While ``rst_n`` is low the port offers no response.
+
+Outside reset the port reads a register in the cycle after it accepts the
+read address and offers the response in the cycle after that. It writes a
+register in the cycle after it accepts the write data and offers the
+response in the cycle after that. After an engine reset the port finishes
+what the record holds, so every access whose address was accepted before the
+reset gets exactly one response:
 
 * A response owed before the reset is offered again from the first cycle
   after the release, with the code and data it had. The write it answers
   took effect before the reset, which then cleared it like every register.
-* A read whose address was held is carried out in the first cycle after the
-  release, on the registers as the reset left them, and answered in the next.
-* A write whose address was held is carried out once its data is held, on
-  the registers as the reset left them, and answered with the outcome of
-  that write (for example OKAY for IRQ_ENABLE, whose new value then stands).
-  Write data that was still to come is accepted once the engine has left
-  Q_EXIT or Q_STOPPED (below).
+* A held read address is read in the first cycle after the release, on the
+  registers as the reset left them, and answered in the second.
+* A held write address is not carried out. Its write data, if still to
+  come, is accepted once the engine has left Q_EXIT or Q_STOPPED (below),
+  and the write is then answered with SLVERR and changes nothing. No write
+  that software issued before the reset acts on the registers after it,
+  because the reset has cleared the ring bases and sizes that it may
+  depend on.
+
+Note that an owed ``bvalid`` or ``rvalid`` falls during an engine reset and
+rises again after it, although the interconnect is not reset. A protocol
+checker on the interconnect side must therefore be told of the engine
+reset, as it must for the memory port's valids.
 
 After the release the register port accepts no new address or write data
 until ``qaccept_n`` rises. With QREQn high at the release (Q_EXIT) that is
-the third cycle after it, so a register access offered in the first cycle
-after the reset is accepted two cycles later. With QREQn low at the release
+the fourth cycle after it, so a register access offered in the first cycle
+after the reset is accepted three cycles later. With QREQn low at the release
 (Q_STOPPED) the access waits until QREQn rises and the engine returns to run.
 
 Power
@@ -1185,7 +1198,7 @@ Q-channel
 ~~~~~~~~~
 
 QREQn passes through a two-stage synchronizer. The Q-channel follows the
-four states of the AMBA Low Power Interface. When the synchronized QREQn
+states and moves of the AMBA Low Power Interface. When the synchronized QREQn
 falls in the run state, the
 engine accepts (``qaccept_n`` falls) if it is idle and denies (``qdeny``
 rises) otherwise. It is idle when none of the following holds:
@@ -1204,31 +1217,37 @@ and no fetch or job starts. When QREQn rises again the engine raises
 ``qaccept_n`` and returns to run. After a denial the engine lowers ``qdeny``
 when QREQn rises.
 
-The engine drives ``qaccept_n`` and ``qdeny`` low during reset. The
-synchronizer resets to low, so the engine takes QREQn as low until the pin's
-own value has passed both stages. At the release the interface is therefore
-in Q_EXIT if QREQn is high, and the engine raises ``qaccept_n`` in the third
-cycle after the release, or in Q_STOPPED if QREQn is low, and the engine stays
-quiescent until QREQn rises and then raises ``qaccept_n`` as after an accept.
-``qdeny`` can rise only in Q_REQUEST, which the engine reaches only from run.
-A power manager that sees only the engine reset sees both outputs fall in the
-first reset cycle. From Q_RUN that is Q_EXIT, which ends in Q_RUN after the
-release. From Q_REQUEST or Q_DENIED it is Q_STOPPED, which lasts until the
-manager raises QREQn.
+The engine drives ``qaccept_n`` and ``qdeny`` low during reset, as the Low
+Power Interface asks of a device in reset. The synchronizer resets to low,
+so the engine takes QREQn as low until the pin's own value has passed both
+stages. At the release the interface is therefore in Q_EXIT if QREQn is
+high, and the engine raises ``qaccept_n`` in the fourth cycle after the
+release, or in Q_STOPPED if QREQn is low, and the engine stays quiescent
+until QREQn rises and then raises ``qaccept_n`` as after an accept.
+``qdeny`` can rise only in Q_REQUEST, which the engine reaches only from
+run.
 
-What the engine owes the interconnect from before an engine reset does not
-wait for run. In Q_STOPPED after a reset the mover still closes an open write
-burst and drains for its window, and the register port still offers a
-response that it owed (see Reset). ``qactive`` stays high while any of this
-is left, so a power manager that follows ``qactive`` raises QREQn.
+The power manager may reset the engine alone only in Q_RUN or Q_STOPPED,
+with the clock running through every cycle of the reset. From Q_RUN it sees
+``qaccept_n`` fall in the first reset cycle (Q_EXIT) and rise again after the
+release (Q_RUN), and it must not change QREQn meanwhile. From Q_STOPPED it
+sees no change, and the engine stays in Q_STOPPED after the release until
+QREQn rises. The engine was idle when it accepted, so it owes the
+interconnect nothing then. A reset in Q_REQUEST, Q_DENIED or Q_CONTINUE is
+not supported, because it would show Q_STOPPED while the engine may still
+owe the interconnect the rest of an open write burst or a register
+response. ``qactive`` is high during the drain window after every reset, in
+Q_STOPPED too, because the mover counts it as memory activity.
 
 ``qactive`` is high while any of the conditions above holds. It is also driven
 combinationally from ``s_axil_awvalid`` and ``s_axil_arvalid``, because the
 SoC may stop the clock while quiescent, and a register access must still
 wake it. Besides it, only ``rst_n`` reaches an output through logic. The
-manager's valid and ready outputs are registers gated with ``rst_n``, so that
-they are low from the first cycle of a reset, which a synchronous clear cannot
-give. Every other output of the memory port comes straight from a register.
+manager's valid and ready outputs, the register port's ready and response
+valid outputs, ``qaccept_n`` and ``qdeny`` are registers gated with
+``rst_n``, so that they are low from the first cycle of a reset, which a
+synchronous clear cannot give. Every other output of the memory port comes
+straight from a register.
 
 Clock gating and bank sleep
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
