@@ -44,6 +44,16 @@ examples, the largest MUL call per build, the transform and traffic budget
 and the cycle aim at 2^14, and worked the square and the in-place tensor
 micro-op through the scoreboard, and found them to hold.
 
+DR-41 to DR-47 come from a review of the interface document's changes for
+the Q-channel and the register port across an engine reset, before their
+RTL. The reviewer worked resets of 8, 31 and 32 cycles and back to back in
+every phase of a register read and write, a reset in each Q-channel state,
+the drain window and the open write burst after a reset into Q_STOPPED,
+and the ring and CTRL writes after a reset. It found the cold-reset rule, a
+response taken in the last cycle before a reset, an address offered or
+accepted next to a reset, and write data taken only from the cycle after
+its address to hold.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 34 7 30 23
@@ -570,3 +580,75 @@ micro-op through the scoreboard, and found them to hold.
      - A read error on B's c1 and one on B's header ahead of LEVEL
        (top-mul_rd_error, top-red-mul_rd_error), the DESC and LEVEL cases of
        top-mul_errors, and the workspace rows of DR-36.
+   * - DR-41
+     - The power manager lowers QREQn while a job runs with a write burst
+       open and the engine is reset alone before it answers. The engine
+       leaves reset in Q_STOPPED, and a manager that stops the clock or
+       power there freezes an open burst and an owed register response.
+     - high
+     - The engine may be reset alone only in Q_RUN or Q_STOPPED, with the
+       clock running through the reset. In Q_STOPPED the engine was idle
+       when it accepted, so it owes the interconnect nothing. A reset in
+       Q_REQUEST, Q_DENIED or Q_CONTINUE is stated as not supported.
+     - Resets in Q_RUN and Q_STOPPED (top-port_reset,
+       top-red-port_reset). No test resets the engine in the unsupported
+       states.
+   * - DR-42
+     - An engine reset from Q_RUN makes ``qaccept_n`` fall while QREQn is
+       high, and one from Q_DENIED or Q_CONTINUE changes two outputs at
+       once, which the Low Power Interface's moves forbid outside a reset.
+     - low
+     - None. The block follows the interface's rule for a device in reset,
+       outputs low in reset, as its requirements ask, and the unsupported
+       states are those of DR-41.
+     - Both outputs low in every reset cycle and the exit after it
+       (top-port_reset, top-red-port_reset, unit-pwr).
+   * - DR-43
+     - A write response is owed with ``bready`` low and the engine is reset.
+       ``bvalid`` falls for the reset and rises again after it, although
+       the interconnect was not reset.
+     - low
+     - None. No port offers a transfer while its logic is in reset, as the
+       requirements ask. The interface document says that a protocol
+       checker on the interconnect side must be told of an engine reset, as
+       for the memory port.
+     - The owed read and write responses across a reset (top-port_reset,
+       top-red-port_reset, unit-cmd).
+   * - DR-44
+     - A read address is accepted in the last cycle before a reset. Whether
+       the read happens during the reset, on the old registers, or after it
+       was not stated, and the same for a held write.
+     - medium
+     - Nothing in the record changes during a reset, so the record that the
+       reset found decides. The read and write latencies outside reset are
+       stated.
+     - The held read across a reset (top-port_reset, unit-cmd).
+   * - DR-45
+     - The document said that ``qaccept_n`` rises in the third cycle after
+       the release. The synchronizer resets low and ``qaccept_n`` is a
+       register, so the fourth is the earliest.
+     - medium
+     - The fourth cycle, and an access offered in the first cycle after the
+       release is accepted three cycles later.
+     - The access in the first cycle after a reset (top-port_reset,
+       top-red-port_reset, top-reset).
+   * - DR-46
+     - A CTRL write with ENABLE set has its address held across an engine
+       reset. Carried out after the reset, it enables the engine with ring
+       and completion bases of zero, and the next doorbell fetches from
+       address 0. A held ABORT would halt the fresh engine.
+     - medium
+     - A write whose address is held across a reset is answered with SLVERR
+       and changes nothing.
+     - The held write across a reset (top-port_reset, top-red-port_reset,
+       unit-cmd).
+   * - DR-47
+     - A held STATUS read carried out in the first cycle after a reset
+       returns QUIESCENT set, while the register map gave STATUS a reset
+       value of zero. The document also named four Q-channel states, said
+       that WREADY depends on no input, and listed too few outputs as gated
+       with ``rst_n``.
+     - low
+     - STATUS reads 0x8 after reset until the Q-channel reaches run, and the
+       wording is corrected.
+     - None beyond the rows above.
