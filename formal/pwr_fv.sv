@@ -7,9 +7,9 @@ module pwr_fv
 
     input logic [NumGates-1:0] unit_work,
     input logic [NumGates-1:0] unit_busy,
-    input logic [       1:0]   bank_live,
-    input logic [       1:0]   bank_wanted,
-    input logic [       1:0]   bank_awake,
+    input logic [         1:0] bank_live,
+    input logic [         1:0] bank_wanted,
+    input logic [         1:0] bank_awake,
     input logic                cmd_active,
     input logic                mem_active,
     input logic                s_axil_awvalid,
@@ -65,6 +65,7 @@ module pwr_fv
   logic [2:0] port_state_q;
   logic       rst_n_q;
   logic       qaccept_n_q;
+  logic [2:0] qreq_n_history;
   logic       idle_q;
   logic       engine_idle;
 
@@ -73,17 +74,18 @@ module pwr_fv
       !s_axil_awvalid && !s_axil_arvalid;
 
   always_ff @(posedge clk) begin
-    port_state_q <= port_state;
-    rst_n_q      <= rst_n;
-    qaccept_n_q  <= qaccept_n;
-    idle_q       <= engine_idle;
+    port_state_q   <= port_state;
+    rst_n_q        <= rst_n;
+    qaccept_n_q    <= qaccept_n;
+    qreq_n_history <= {qreq_n_history[1:0], qreq_n};
+    idle_q         <= engine_idle;
   end
 
-  // The power manager moves QREQn only from Q_RUN, Q_STOPPED and Q_DENIED
+  // The power manager moves QREQn only from Q_RUN, Q_STOPPED and Q_DENIED.
+  // QREQn may be high or low when the first reset starts.
   always_comb begin
     if (!started) begin
       assume (!rst_n);
-      assume (qreq_n);
     end else if (qreq_n != port_state_q[2]) begin
       assume ((port_state_q == QRun) || (port_state_q == QStopped) || (port_state_q == QDenied));
     end
@@ -121,8 +123,23 @@ module pwr_fv
         default: assert (1'b0);
       endcase
     end
+  end
+
+  // Reset: both outputs low from the first reset cycle and in the first cycle
+  // after it, an exit only once QREQn has passed the synchronizer, and a
+  // denial only from run
+  always_comb begin
+    if (!rst_n) begin
+      assert (!qaccept_n && !qdeny);
+    end
     if (started && !rst_n_q && rst_n) begin
-      assert (qaccept_n && !qdeny);
+      assert (!qaccept_n && !qdeny);
+    end
+    if (started && rst_n && qaccept_n && !qaccept_n_q) begin
+      assert (qreq_n_history[2]);
+    end
+    if (started && rst_n && qdeny && !port_state_q[0]) begin
+      assert (qaccept_n_q);
     end
   end
 

@@ -2,7 +2,8 @@
 // the Q-channel to the SoC power manager. A domain's enable follows its work
 // and busy flags with one cycle of hold and is forced on in reset. A bank
 // sleeps after two idle cycles and wakes in the cycle it is wanted again.
-// Quiescence is accepted only when nothing in the engine is active.
+// Quiescence is accepted only when nothing in the engine is active, and reset
+// leaves the Q-channel stopped until the synchronized QREQn is high.
 module snk_pwr
   import snk_pkg::*;
 #(
@@ -82,10 +83,14 @@ module snk_pwr
   // Q-channel
   logic     qreq_sync_n;
   q_state_e q_state;
+  logic     qaccept_n_q;
+  logic     qdeny_q;
   logic     engine_active;
 
+  // QREQn is taken as low until the pin has passed both stages, so a reset
+  // with QREQn low ends in Q_STOPPED and one with QREQn high in Q_EXIT.
   snk_sync #(
-      .RESET_VALUE(1'b1)
+      .RESET_VALUE(1'b0)
   ) u_qreq_sync (
       .clk  (clk),
       .rst_n(rst_n),
@@ -97,38 +102,43 @@ module snk_pwr
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      q_state   <= QRun;
-      qaccept_n <= 1'b1;
-      qdeny     <= 1'b0;
+      q_state     <= QStopped;
+      qaccept_n_q <= 1'b0;
+      qdeny_q     <= 1'b0;
     end else begin
       case (q_state)
         QRun: begin
           if (!qreq_sync_n) begin
             if (engine_active || s_axil_awvalid || s_axil_arvalid) begin
               q_state <= QDenied;
-              qdeny   <= 1'b1;
+              qdeny_q <= 1'b1;
             end else begin
-              q_state   <= QStopped;
-              qaccept_n <= 1'b0;
+              q_state     <= QStopped;
+              qaccept_n_q <= 1'b0;
             end
           end
         end
         QStopped: begin
           if (qreq_sync_n) begin
-            q_state   <= QRun;
-            qaccept_n <= 1'b1;
+            q_state     <= QRun;
+            qaccept_n_q <= 1'b1;
           end
         end
         QDenied: begin
           if (qreq_sync_n) begin
             q_state <= QRun;
-            qdeny   <= 1'b0;
+            qdeny_q <= 1'b0;
           end
         end
         default: q_state <= QRun;
       endcase
     end
   end
+
+  // Both outputs are low from the first reset cycle, before the registers
+  // have taken their reset values.
+  assign qaccept_n = rst_n && qaccept_n_q;
+  assign qdeny = rst_n && qdeny_q;
 
   assign pwr.quiescent = (q_state == QStopped);
 

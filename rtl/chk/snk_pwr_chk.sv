@@ -64,10 +64,31 @@ module snk_pwr_chk
   a_quiescent_is_accept :
   assert property (@(posedge clk) disable iff (!rst_n) quiescent == !qaccept_n);
 
-  // The command unit and the units keep still while quiescent
+  // The command unit and the units keep still after an accept. After a reset
+  // the engine can wait in Q_STOPPED while the mover and the register port
+  // finish what they owed from before it, so only the units are held there.
+  logic stop_by_accept;
+  logic stop_by_accept_q;
+  logic qaccept_n_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stop_by_accept_q <= 1'b0;
+    end else begin
+      stop_by_accept_q <= stop_by_accept;
+    end
+    qaccept_n_q <= qaccept_n;
+  end
+
+  assign stop_by_accept = !qaccept_n && (stop_by_accept_q || qaccept_n_q);
+
   a_still_while_quiescent :
-  assert property (@(posedge clk) disable iff (!rst_n) quiescent |-> !cmd_active &&
+  assert property (@(posedge clk) disable iff (!rst_n) stop_by_accept |-> !cmd_active &&
       !mem_active && !(|unit_work) && !(|unit_busy));
+
+  a_no_work_while_quiescent :
+  assert property (@(posedge clk) disable iff (!rst_n) quiescent |-> !(|unit_work) &&
+      !(|unit_busy));
 
   a_qactive_from_valids :
   assert property (@(posedge clk) (awvalid || arvalid) |-> qactive);
@@ -140,8 +161,22 @@ module snk_pwr_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    q_port inside {QRequest, QExit, QContinue} |-> answer_wait < 3'd3);
 
-  a_q_run_after_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) !rst_n_q |-> qaccept_n && !qdeny);
+  // Reset: both outputs low from the first reset cycle, and Q_STOPPED or
+  // Q_EXIT at the release
+  a_q_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !qaccept_n && !qdeny);
+
+  a_q_low_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !rst_n_q |-> !qaccept_n && !qdeny);
+
+  // QREQn must have been high at the pin three cycles earlier, two for the
+  // synchronizer and one for the state register. A synchronizer stage that
+  // keeps its value across a reset breaks this.
+  a_exit_after_pin :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(qaccept_n) |-> $past(qreq_n, 3));
+
+  a_deny_from_run :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(qdeny) |-> $past(qaccept_n));
 
   // Cover points of the test plan
   logic [BANKS-1:0] held_data;

@@ -58,10 +58,17 @@ module tb;
   int unsigned request_percent = 2;
   bit requesting;
   bit force_idle;
+  bit after_reset = 1'b0;
   bit reset_seen = 1'b0;
   int unsigned accepts;
   int unsigned denials;
   int unsigned wakes_by_access;
+
+  // Directed stimulus, set between edges and driven at the next rising edge
+  bit directed = 1'b0;
+  logic directed_qreq_n = 1'b1;
+  logic directed_cmd_active = 1'b0;
+  logic directed_mem_active = 1'b0;
 
   function automatic logic model_active();
     return pwr.cmd_active || pwr.mem_active || (|pwr.unit_work) || (|pwr.unit_busy);
@@ -80,7 +87,7 @@ module tb;
             "clock enables %b", pwr.clk_en));
       check(pwr.bank_sleep == (idle & model_idle_1 & model_idle_2 & {Banks{rst_n}}), $sformatf(
             "bank sleep %b", pwr.bank_sleep));
-      check(qaccept_n == model_accept_n && qdeny == model_deny, $sformatf(
+      check(qaccept_n == (rst_n && model_accept_n) && qdeny == (rst_n && model_deny), $sformatf(
             "q-channel accept_n %b deny %b", qaccept_n, qdeny));
       check(pwr.quiescent == !model_accept_n, "quiescent follows the accept");
       check(qactive == (model_active() || awvalid || arvalid), "qactive");
@@ -92,8 +99,8 @@ module tb;
       model_hold     <= '1;
       model_idle_1   <= '0;
       model_idle_2   <= '0;
-      model_sync     <= 2'b11;
-      model_accept_n <= 1'b1;
+      model_sync     <= 2'b00;
+      model_accept_n <= 1'b0;
       model_deny     <= 1'b0;
     end else begin
       model_hold   <= active;
@@ -115,8 +122,15 @@ module tb;
       end
     end
 
+    // After a reset the mover and the register port may still be busy in
+    // Q_STOPPED, but no unit works until the engine is back in run
+    if (!rst_n) after_reset = 1'b1;
+    else if (qaccept_n) after_reset = 1'b0;
+
     // Power manager: request now and then, release on an answer or activity
-    if (!rst_n) begin
+    if (directed) begin
+      qreq_n <= directed_qreq_n;
+    end else if (!rst_n) begin
       qreq_n <= 1'b1;
       requesting = 1'b0;
     end else if (!requesting && qaccept_n && !qdeny && ($urandom % 100) < request_percent) begin
@@ -131,13 +145,22 @@ module tb;
       requesting = 1'b0;
     end
 
-    // Engine activity: none while quiescent but the register port valids, and
-    // held still while a request waits for its answer
-    if (!qaccept_n || (requesting && force_idle)) begin
+    // Engine activity: none in reset or while quiescent but the register port
+    // valids and, after a reset, the mover and the command unit. Held still
+    // while a request waits for its answer.
+    if (directed) begin
       pwr.unit_work   <= '0;
       pwr.unit_busy   <= '0;
-      pwr.cmd_active  <= 1'b0;
-      pwr.mem_active  <= 1'b0;
+      pwr.cmd_active  <= directed_cmd_active;
+      pwr.mem_active  <= directed_mem_active;
+      pwr.bank_wanted <= '0;
+      awvalid         <= 1'b0;
+      arvalid         <= 1'b0;
+    end else if (!qaccept_n || (requesting && force_idle)) begin
+      pwr.unit_work   <= '0;
+      pwr.unit_busy   <= '0;
+      pwr.cmd_active  <= after_reset && ($urandom % 100) < 30;
+      pwr.mem_active  <= after_reset && ($urandom % 100) < 50;
       pwr.bank_wanted <= '0;
       awvalid         <= !qaccept_n && ($urandom % 100) < 5;
       arvalid         <= !qaccept_n && ($urandom % 100) < 5;
@@ -165,6 +188,125 @@ module tb;
     end
     pwr.bank_awake <= ~pwr.bank_sleep;
   end
+
+  // Directed reset cases. The outputs are read at the falling edge, and cycle
+  // 1 is the first with rst_n high. QREQn reaches the state register through
+  // two synchronizer stages, so the engine raises qaccept_n in the fourth
+  // cycle that QREQn is high.
+  localparam int unsigned ResetCycles = 12;
+  localparam int unsigned StoppedCycles = 60;
+  localparam int unsigned ExitCycle = 4;
+
+  int case_errors;
+  int case_checks;
+
+  task automatic check_case(input bit condition, input string what);
+    checks++;
+    case_checks++;
+    if (!condition) begin
+      errors++;
+      case_errors++;
+      if (case_errors <= 5) $display("check failed at cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  task automatic start_case(input string name);
+    int unsigned waited = 0;
+    case_errors = 0;
+    case_checks = 0;
+    @(negedge clk);
+    directed_qreq_n = qreq_n;
+    directed_cmd_active = 1'b0;
+    directed_mem_active = 1'b0;
+    directed = 1'b1;
+    requesting = 1'b0;
+
+    // QREQn must not move in Q_REQUEST, Q_EXIT or Q_CONTINUE
+    while ({qreq_n, qaccept_n, qdeny} inside {3'b010, 3'b100, 3'b111} && waited < 10) begin
+      @(negedge clk);
+      waited++;
+    end
+    directed_qreq_n = 1'b1;
+    waited = 0;
+    @(negedge clk);
+    while (!(qaccept_n && !qdeny) && waited < 20) begin
+      @(negedge clk);
+      waited++;
+    end
+    check_case(qaccept_n && !qdeny, {name, ": engine in run before the reset"});
+  endtask
+
+  task automatic end_case(input string name);
+    $display("%s: %s (%0d of %0d directed checks failed)", name,
+             case_errors == 0 ? "passed" : "FAILED", case_errors, case_checks);
+    directed_mem_active = 1'b0;
+    @(negedge clk);
+    directed = 1'b0;
+  endtask
+
+  // Ends at the rising edge that releases the reset
+  task automatic check_reset_cycles(input string name);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    for (int unsigned count = 1; count <= ResetCycles; count++) begin
+      @(negedge clk);
+      check_case(!qaccept_n && !qdeny, $sformatf(
+                 "%s: reset cycle %0d, accept_n %b deny %b", name, count, qaccept_n, qdeny));
+    end
+    @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  // Exit cycle 1 follows the last rising edge, and QREQn is high from then on
+  task automatic check_exit(input string name);
+    int unsigned exit_cycle = 0;
+    for (int unsigned count = 1; count <= ExitCycle + 4; count++) begin
+      @(negedge clk);
+      if (exit_cycle == 0 && qaccept_n) exit_cycle = count;
+      check_case(qaccept_n == (count >= ExitCycle) && !qdeny, $sformatf(
+                 "%s: exit cycle %0d, accept_n %b deny %b", name, count, qaccept_n, qdeny));
+      check_case(pwr.quiescent == !qaccept_n, $sformatf(
+                 "%s: exit cycle %0d, quiescent %b", name, count, pwr.quiescent));
+    end
+    $display("%s: qaccept_n first high in exit cycle %0d", name, exit_cycle);
+  endtask
+
+  // Case A: idle engine in run, QREQn high through the reset
+  task automatic reset_case_a();
+    start_case("case A");
+    check_reset_cycles("case A");
+    check_exit("case A");
+    end_case("case A");
+  endtask
+
+  // Case B: quiescent engine, QREQn low through the reset and for 60 cycles
+  // after it, with the mover draining and a register response owed
+  task automatic reset_case_b();
+    int unsigned waited = 0;
+    start_case("case B");
+    directed_qreq_n = 1'b0;
+    @(negedge clk);
+    while (qaccept_n && waited < 10) begin
+      @(negedge clk);
+      waited++;
+    end
+    check_case(!qaccept_n && !qdeny, "case B: request accepted before the reset");
+
+    directed_cmd_active = 1'b1;
+    directed_mem_active = 1'b1;
+    check_reset_cycles("case B");
+    for (int unsigned count = 1; count <= StoppedCycles; count++) begin
+      @(negedge clk);
+      check_case(!qaccept_n && !qdeny, $sformatf(
+                 "case B: stopped cycle %0d, accept_n %b deny %b", count, qaccept_n, qdeny));
+      check_case(pwr.quiescent, $sformatf("case B: stopped cycle %0d, not quiescent", count));
+      if (count == 4) directed_cmd_active = 1'b0;
+    end
+
+    directed_qreq_n = 1'b1;
+    check_exit("case B");
+    end_case("case B");
+  endtask
 
   initial begin
     int unsigned seed;
@@ -211,6 +353,12 @@ module tb;
     request_percent = 10;
     force_idle = 1'b1;
     repeat (Cycles / 4) @(posedge clk);
+
+    // Directed resets
+    reset_case_a();
+    reset_case_b();
+    force_idle = 1'b0;
+    repeat (Cycles / 8) @(posedge clk);
 
     check(accepts > 20, $sformatf("enough accepts (%0d)", accepts));
     check(denials > 20, $sformatf("enough denials (%0d)", denials));
