@@ -4,7 +4,7 @@ module snk_power_monitor
 #(
     parameter int unsigned GATES = 4,
     parameter int unsigned BANKS = 64,
-    parameter int unsigned GRACE = 16
+    parameter int unsigned GRACE = SleepEntryAwakeCycles
 ) (
     input logic             clk,
     input logic             rst_n,

@@ -51,6 +51,11 @@ package snk_tb_pkg;
 
   localparam int unsigned BeatBytes = 64;
 
+  // Bank sleep entry (interface document, section Clock gating and bank sleep)
+  localparam int unsigned SleepRequestIdleCycle = 3;
+  localparam int unsigned ArraySleepRequestCycles = 3;
+  localparam int unsigned SleepEntryAwakeCycles = SleepRequestIdleCycle - 1 + ArraySleepRequestCycles;
+
   // Failures seen by any component
   int unsigned error_count = 0;
   int unsigned error_limit = 20;

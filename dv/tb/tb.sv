@@ -257,7 +257,7 @@ module tb
   snk_power_monitor #(
       .GATES(NumGates),
       .BANKS(BANKS),
-      .GRACE(WakeCycles)
+      .GRACE(SleepEntryAwakeCycles)
   ) power_monitor (
       .clk(clk),
       .rst_n(rst_n),

@@ -12,7 +12,7 @@
   endtask
 
   // Targets: read data on at least 90% of cycles, NTT and base converter clocks off at least 60%,
-  // and no bank awake without live data once its wake window has passed
+  // and no bank awake without live data beyond sleep entry
   task automatic test_keystream();
     record_t record;
     job_t job;
@@ -87,7 +87,7 @@
     if (bconv_percent > power_monitor.off_percent(GATE_BCONV) + 1.0 ||
         bconv_percent < power_monitor.off_percent(GATE_BCONV) - 1.0)
       fail("test_keystream", "PERF_BCONV_OFF disagrees with the clock-enable probe");
-    // The counter has no wake window, so it may only exceed the probe
+    // The counter also counts sleep entry, so it may only exceed the probe
     if (dead_banks < power_monitor.dead_bank_cycles)
       fail("test_keystream", $sformatf("PERF_DEAD_BANKS %0d below the probe's %0d", dead_banks,
                                        power_monitor.dead_bank_cycles));
