@@ -90,8 +90,8 @@ micro-op through the scoreboard, and found them to hold.
      - The expander marks the last reader of every value. A region is live
        from its producer's issue to its last reader's retire, and a bank with
        no live region and no pending access sleeps.
-     - top-keystream counts bank-cycles awake with no live data outside the
-       wake window, and measures zero.
+     - top-keystream counts bank-cycles awake with no live data beyond
+       sleep entry, and measures zero.
    * - DR-4
      - With only the current limb's digits resident and one ModDown after the
        last limb, every limb boundary left 4,000 to 8,000 cycles without read

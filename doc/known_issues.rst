@@ -55,10 +55,9 @@ Targets
      - NTT and base converter enables off at least 60%, no awake bank
        without live data
      - Met in ``make test``, row top-keystream: NTT enable off 71.2%, base
-       converter off 94.7%, and no bank awake without live data beyond its
-       wake window (the engine's own counter, which includes the wake
-       window, gives 496 bank-cycles out of 41.9 million awake, because
-       the arrays now sleep three cycles after the request).
+       converter off 94.7%, and no bank awake without live data beyond
+       sleep entry (the engine's own counter, which also counts sleep
+       entry, gives 496 bank-cycles out of 41.9 million awake).
    * - Accuracy
      - 2^-20 mean, 2^-16 maximum
      - Met by ``make accuracy`` at commit ebce36b, whose RTL is the
@@ -73,7 +72,8 @@ Targets
        the current one (19,409,516 cycles, the same as at commits 049a273
        and 9442b97, NTT enable
        off 81.1%, converter off 81.3%, no bank awake without live data
-       beyond its wake window). At commit ebce36b, with the same RTL, the
+       for more than 16 cycles, the probe's grace at that commit). At
+       commit ebce36b, with the same RTL, the
        layer with one keyed call read on 82.2% of its 23,390,929
        cycles (``make stream-conv``) and the layer with a keyed call of every
        kind on 80.5% of its 49,661,961 cycles (``make stream-layer``), the
@@ -85,8 +85,8 @@ Targets
      - Met, with little margin: 494,388 cycles in ``make test``, row
        top-mul_perf (493,092 in the record), 104 transforms. The NTT enable
        is off on 10.7% of the cycles and the converter's on 85.8%, and the
-       counters give 288 dead bank-cycles in the wake windows (none by the
-       probes). These figures have no target.
+       counters give 288 dead bank-cycles, all within sleep entry (none by
+       the probe). These figures have no target.
    * - Accuracy of one MUL with RESCALE at N = 2^14, scale 2^36, dnum 4
      - 2^-20 mean, 2^-16 maximum against a NumPy float64 product (an aim)
      - Met: 2^-24.41 mean and 2^-21.84 maximum in ``make test``, row
@@ -313,9 +313,12 @@ Weaknesses
   the start of each call, always with nothing of the job outstanding and
   every clock enable off, and the interface document does not say whether
   calls may overlap, so the case cannot be forced from the ports.
-* PERF_DEAD_BANKS counts bank-cycles awake with no live data, including the
-  wake window, so the dead-bank target is judged on the testbench's probe,
-  which allows each bank its wake latency.
+* PERF_DEAD_BANKS counts every bank-cycle awake with no live data and no
+  access waiting, sleep entry included, so the dead-bank target is judged on
+  the testbench's probe. The probe allows each idle spell of a bank 5 awake
+  cycles, the two idle cycles before the sleep request and the three before
+  the arrays sleep (interface document, section "Clock gating and bank
+  sleep"), and counts every cycle beyond them.
 * At 8 lanes the mover's unpack writes one 288-bit row a cycle, so it takes
   read data on at most about 56% of cycles. This limits only the reduced
   build.
