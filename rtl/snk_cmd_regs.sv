@@ -1,8 +1,9 @@
 // Register file of the command unit behind its AXI4-Lite port. We hold one
-// write and one read at a time: the write address and data are captured
-// separately, the write is applied in the cycle after both are held, and the
-// response follows. Write data is taken only with or after its address so the
-// port never holds a beat that the Q-channel did not see coming.
+// write and one read at a time. Write data is taken only from the cycle after
+// its address, so WREADY comes from registers alone, and the write is applied
+// once both are held. The held addresses, data and owed responses survive an
+// engine reset and are cleared only by a cold reset, so every address taken
+// before a reset still gets its one response after the release.
 module snk_cmd_regs
   import snk_pkg::*;
 #(
@@ -13,7 +14,8 @@ module snk_cmd_regs
     parameter int unsigned MAX_LIMBS = DefaultMaxLimbs,
     parameter int unsigned RING_IDX_W = 15,
     parameter int unsigned COUNTER_W = 64,
-    parameter int unsigned NUM_COUNTERS = 8
+    parameter int unsigned NUM_COUNTERS = 8,
+    parameter int unsigned COLD_RESET_CYCLES = ColdResetCycles
 ) (
     input logic clk,
     input logic rst_n,
@@ -108,6 +110,18 @@ module snk_cmd_regs
   localparam int unsigned IrqDone = 0;
   localparam int unsigned IrqError = 1;
 
+  // Cold reset, found as the mover finds it, from rst_n and its earlier values.
+  // The port's record below is cleared only here and holds still while rst_n
+  // is low, so an engine reset neither loses nor repeats an access.
+  logic [COLD_RESET_CYCLES-2:0] reset_history;
+  logic                         cold;
+
+  always_ff @(posedge clk) begin
+    reset_history <= {reset_history[COLD_RESET_CYCLES-3:0], rst_n};
+  end
+
+  assign cold = !rst_n && reset_history == '0;
+
   // Write channel capture
   logic                 aw_held;
   logic [AxilAddrW-1:0] aw_addr;
@@ -117,23 +131,26 @@ module snk_cmd_regs
   logic                 aw_fire;
   logic                 w_fire;
   logic                 write_now;
+  logic                 bvalid_q;
 
-  assign s_axil_awready = rst_n && !quiescent && !aw_held && !s_axil_bvalid;
-  assign s_axil_wready = rst_n && !quiescent && !w_held && !s_axil_bvalid &&
-      (aw_held || s_axil_awvalid);
+  assign s_axil_awready = rst_n && !quiescent && !aw_held && !bvalid_q;
+  assign s_axil_wready = rst_n && !quiescent && aw_held && !w_held;
   assign aw_fire = s_axil_awvalid && s_axil_awready;
 
   // Registers are whole words
   logic unused_byte_offset;
   assign unused_byte_offset = ^{s_axil_awaddr[1:0], s_axil_araddr[1:0]};
   assign w_fire = s_axil_wvalid && s_axil_wready;
-  assign write_now = aw_held && w_held;
+
+  // A held write is finished whatever the Q-channel state, because its
+  // address was accepted before
+  assign write_now = rst_n && aw_held && w_held;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (cold) begin
       aw_held <= 1'b0;
       w_held  <= 1'b0;
-    end else begin
+    end else if (rst_n) begin
       if (aw_fire) begin
         aw_held <= 1'b1;
       end else if (write_now) begin
@@ -196,16 +213,20 @@ module snk_cmd_regs
 
   // Write response
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s_axil_bvalid <= 1'b0;
-      s_axil_bresp  <= RespOkay;
-    end else if (write_now) begin
-      s_axil_bvalid <= 1'b1;
-      s_axil_bresp  <= write_resp;
-    end else if (s_axil_bready) begin
-      s_axil_bvalid <= 1'b0;
+    if (cold) begin
+      bvalid_q     <= 1'b0;
+      s_axil_bresp <= RespOkay;
+    end else if (rst_n) begin
+      if (write_now) begin
+        bvalid_q     <= 1'b1;
+        s_axil_bresp <= write_resp;
+      end else if (s_axil_bready) begin
+        bvalid_q <= 1'b0;
+      end
     end
   end
+
+  assign s_axil_bvalid = rst_n && bvalid_q;
 
   // Register state
   logic write_reg;
@@ -278,6 +299,8 @@ module snk_cmd_regs
   logic                 ar_held;
   logic [AxilAddrW-1:0] ar_addr;
   logic                 ar_fire;
+  logic                 read_now;
+  logic                 rvalid_q;
   logic [AxilDataW-1:0] read_data;
   logic                 read_ok;
   logic                 read_perf_lo;
@@ -285,16 +308,15 @@ module snk_cmd_regs
   logic                 perf_window;
   logic [    HalfW-1:0] perf_hold;
 
-  assign s_axil_arready = rst_n && !quiescent && !ar_held && !s_axil_rvalid;
+  assign s_axil_arready = rst_n && !quiescent && !ar_held && !rvalid_q;
   assign ar_fire = s_axil_arvalid && s_axil_arready;
+  assign read_now = rst_n && ar_held;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (cold) begin
       ar_held <= 1'b0;
-    end else if (ar_fire) begin
-      ar_held <= 1'b1;
-    end else begin
-      ar_held <= 1'b0;
+    end else if (rst_n) begin
+      ar_held <= ar_fire;
     end
   end
 
@@ -353,24 +375,28 @@ module snk_cmd_regs
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s_axil_rvalid <= 1'b0;
-      s_axil_rdata  <= '0;
-      s_axil_rresp  <= RespOkay;
-    end else if (ar_held) begin
-      s_axil_rvalid <= 1'b1;
-      s_axil_rdata  <= read_data;
-      s_axil_rresp  <= read_ok ? RespOkay : RespSlverr;
-    end else if (s_axil_rready) begin
-      s_axil_rvalid <= 1'b0;
+    if (cold) begin
+      rvalid_q     <= 1'b0;
+      s_axil_rdata <= '0;
+      s_axil_rresp <= RespOkay;
+    end else if (rst_n) begin
+      if (read_now) begin
+        rvalid_q     <= 1'b1;
+        s_axil_rdata <= read_data;
+        s_axil_rresp <= read_ok ? RespOkay : RespSlverr;
+      end else if (s_axil_rready) begin
+        rvalid_q <= 1'b0;
+      end
     end
   end
+
+  assign s_axil_rvalid = rst_n && rvalid_q;
 
   // Shared high-word holding register of the counters
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       perf_hold <= '0;
-    end else if (ar_held && read_perf_lo) begin
+    end else if (read_now && read_perf_lo) begin
       perf_hold <= counters[perf_sel][COUNTER_W-1:HalfW] + HalfW'(counter_carry[perf_sel]);
     end
   end
@@ -381,6 +407,6 @@ module snk_cmd_regs
   assign ring_mask = ring_mask_q;
   assign ring_tail = ring_tail_q;
   assign cpl_base = cpl_base_q;
-  assign port_busy = aw_held || w_held || ar_held || s_axil_bvalid || s_axil_rvalid;
+  assign port_busy = aw_held || w_held || ar_held || bvalid_q || rvalid_q;
 
 endmodule

@@ -87,6 +87,100 @@ module snk_cmd_chk
       rresp
   ));
 
+  // Register port across an engine reset. What the port has taken and owes is
+  // tracked from its pins and, like the port's own record, cleared only by a
+  // cold reset, so the checks below hold across every shorter reset.
+  logic [ColdResetCycles-2:0] reset_history;
+  logic                       cold;
+
+  always_ff @(posedge clk) begin
+    reset_history <= {reset_history[ColdResetCycles-3:0], rst_n};
+  end
+
+  assign cold = !rst_n && reset_history == '0;
+
+  logic                 write_open;
+  logic                 data_owed;
+  logic                 read_open;
+  logic                 b_owed;
+  logic [          1:0] b_owed_resp;
+  logic                 r_owed;
+  logic [AxilDataW-1:0] r_owed_data;
+  logic [          1:0] r_owed_resp;
+
+  always_ff @(posedge clk) begin
+    if (cold) begin
+      write_open <= 1'b0;
+      data_owed  <= 1'b0;
+      read_open  <= 1'b0;
+      b_owed     <= 1'b0;
+      r_owed     <= 1'b0;
+    end else if (rst_n) begin
+      if (awvalid && awready) begin
+        write_open <= 1'b1;
+      end else if (bvalid && bready) begin
+        write_open <= 1'b0;
+      end
+      data_owed <= (awvalid && awready) || (data_owed && !(wvalid && wready));
+      if (arvalid && arready) begin
+        read_open <= 1'b1;
+      end else if (rvalid && rready) begin
+        read_open <= 1'b0;
+      end
+      b_owed <= bvalid && !bready;
+      r_owed <= rvalid && !rready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && bvalid) begin
+      b_owed_resp <= bresp;
+    end
+    if (rst_n && rvalid) begin
+      r_owed_data <= rdata;
+      r_owed_resp <= rresp;
+    end
+  end
+
+  a_no_valid_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !bvalid && !rvalid);
+
+  a_bresp_kept :
+  assert property (@(posedge clk) rst_n && b_owed |-> bvalid && bresp == b_owed_resp);
+
+  a_rresp_kept :
+  assert property (@(posedge clk) rst_n && r_owed |-> rvalid && rdata == r_owed_data &&
+      rresp == r_owed_resp);
+
+  // Write data only from the cycle after its address, one write and one read
+  // at a time, and a response only for an access that was taken
+  a_wready_after_address :
+  assert property (@(posedge clk) wready |-> data_owed);
+
+  a_one_write :
+  assert property (@(posedge clk) awready |-> !write_open);
+
+  a_one_read :
+  assert property (@(posedge clk) arready |-> !read_open);
+
+  a_bvalid_answers_write :
+  assert property (@(posedge clk) bvalid |-> write_open && !data_owed);
+
+  a_rvalid_answers_read :
+  assert property (@(posedge clk) rvalid |-> read_open);
+
+  c_bresp_over_reset :
+  cover property (@(posedge clk) rst_n && !reset_history[0] && b_owed);
+
+  c_rresp_over_reset :
+  cover property (@(posedge clk) rst_n && !reset_history[0] && r_owed);
+
+  c_write_over_reset :
+  cover property (@(posedge clk) rst_n && !reset_history[0] && write_open && !b_owed);
+
+  c_read_over_reset :
+  cover property (@(posedge clk) rst_n && !reset_history[0] && read_open && !r_owed);
+
   // Ring fetch request held until taken, 1 to 16 aligned beats
   a_ring_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n) ring_req_valid && !ring_req_ready |=>

@@ -1484,6 +1484,217 @@ module tb;
     started.delete();
   endtask
 
+  // Engine reset from the current clock edge. Quiescent follows the power
+  // controller through Q_EXIT, high from the first reset cycle to the second
+  // cycle after the release.
+  task automatic engine_reset(input int unsigned length);
+    rst_n <= 1'b0;
+    pwr.quiescent <= 1'b1;
+    repeat (length) begin
+      @(negedge clk);
+      check(!bvalid && !rvalid, "no response offered in reset");
+      check(!awready && !wready && !arready, "no transfer accepted in reset");
+      @(posedge clk);
+    end
+    rst_n <= 1'b1;
+    fork
+      begin
+        repeat (2) @(posedge clk);
+        pwr.quiescent <= 1'b0;
+      end
+    join_none
+  endtask
+
+  task automatic expect_one_bresp(input logic [1:0] expected, input string what);
+    int unsigned waited = 0;
+    bready <= 1'b1;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!bvalid && waited < 2000);
+    check(bvalid && bresp == expected, $sformatf(
+          "%s answered with %0d (BVALID %0b, BRESP %0d)", what, expected, bvalid, bresp));
+    bready <= 1'b0;
+    repeat (16) begin
+      @(posedge clk);
+      check(!bvalid, $sformatf("%s answered once", what));
+    end
+  endtask
+
+  task automatic expect_one_rresp(input logic [31:0] expected, input string what);
+    int unsigned waited = 0;
+    rready <= 1'b1;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!rvalid && waited < 2000);
+    check(rvalid && rresp == Okay && rdata == expected, $sformatf(
+          "%s returned 0x%08h, expected 0x%08h (RVALID %0b)", what, rdata, expected, rvalid));
+    rready <= 1'b0;
+    repeat (16) begin
+      @(posedge clk);
+      check(!rvalid, $sformatf("%s answered once", what));
+    end
+  endtask
+
+  // WREADY depends on no input. With the clock held between two edges we
+  // toggle AWVALID alone, first with no address held and then with one held.
+  task automatic test_wready_path();
+    logic wready_seen;
+    @(negedge clk);
+    awaddr = RegIrqEnable;
+    wvalid = 1'b1;
+    wdata = 32'h1;
+    wstrb = 4'hF;
+    wready_seen = wready;
+    check(!wready_seen, "no write data taken without a held address");
+    for (int step = 0; step < 4; step++) begin
+      awvalid = !awvalid;
+      #1;
+      check(wready === wready_seen, "WREADY does not follow AWVALID with no address held");
+    end
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+
+    @(posedge clk);
+    awvalid <= 1'b1;
+    do @(posedge clk); while (!awready);
+    awvalid <= 1'b0;
+    @(negedge clk);
+    wready_seen = wready;
+    check(wready_seen, "write data taken in the cycle after its address");
+    for (int step = 0; step < 4; step++) begin
+      awvalid = !awvalid;
+      #1;
+      check(wready === wready_seen, "WREADY does not follow AWVALID with an address held");
+    end
+    awvalid = 1'b0;
+    wvalid  = 1'b1;
+    do @(posedge clk); while (!wready);
+    wvalid <= 1'b0;
+    expect_one_bresp(Okay, "write with its data after the address");
+    read_expect(RegIrqEnable, 32'h1);
+  endtask
+
+  // Write address taken, data not yet offered, then an engine reset. The
+  // data is taken after Q_EXIT and the write acts on the reset registers.
+  task automatic test_reset_write_address();
+    int unsigned waited = 0;
+    write_ok(RegIrqEnable, 32'h0);
+    awvalid <= 1'b1;
+    awaddr  <= RegIrqEnable;
+    do @(posedge clk); while (!awready);
+    awvalid <= 1'b0;
+    engine_reset(8 + $urandom % 24);
+    wvalid <= 1'b1;
+    wdata  <= 32'h3;
+    wstrb  <= 4'hF;
+    bready <= 1'b1;
+    do begin
+      @(posedge clk);
+      check(!(wready && pwr.quiescent), "write data waits until the engine leaves Q_EXIT");
+      waited++;
+    end while (!wready && waited < 2000);
+    check(wready, "write data taken after the reset");
+    wvalid <= 1'b0;
+    expect_one_bresp(Okay, "write whose address was taken before the reset");
+    read_expect(RegIrqEnable, 32'h3);
+  endtask
+
+  // Address and data both taken, then an engine reset before the write
+  task automatic test_reset_write_data();
+    write_ok(RegIrqEnable, 32'h0);
+    awvalid <= 1'b1;
+    awaddr  <= RegIrqEnable;
+    wvalid  <= 1'b1;
+    wdata   <= 32'h2;
+    wstrb   <= 4'hF;
+    fork
+      begin
+        do @(posedge clk); while (!awready);
+        awvalid <= 1'b0;
+      end
+      begin
+        do @(posedge clk); while (!wready);
+        wvalid <= 1'b0;
+      end
+    join
+    engine_reset(8 + $urandom % 24);
+    expect_one_bresp(Okay, "write whose data was taken before the reset");
+    read_expect(RegIrqEnable, 32'h2);
+  endtask
+
+  // A write response owed at the reset is offered again from the first cycle
+  // after it with its code. The write itself was undone by the reset.
+  task automatic test_reset_write_response(input logic [3:0] strobe, input logic [1:0] expected);
+    awvalid <= 1'b1;
+    awaddr  <= RegIrqEnable;
+    wvalid  <= 1'b1;
+    wdata   <= 32'h3;
+    wstrb   <= strobe;
+    bready  <= 1'b0;
+    fork
+      begin
+        do @(posedge clk); while (!awready);
+        awvalid <= 1'b0;
+      end
+      begin
+        do @(posedge clk); while (!wready);
+        wvalid <= 1'b0;
+      end
+    join
+    do @(posedge clk); while (!bvalid);
+    engine_reset(8 + $urandom % 24);
+    @(negedge clk);
+    check(bvalid && bresp == expected,
+          "owed write response offered in the first cycle after reset");
+    expect_one_bresp(expected, "write response owed at the reset");
+    read_expect(RegIrqEnable, 32'h0);
+  endtask
+
+  // A read response owed at the reset is offered again, data unchanged
+  task automatic test_reset_read_response();
+    arvalid <= 1'b1;
+    araddr  <= RegId;
+    rready  <= 1'b0;
+    do @(posedge clk); while (!arready);
+    arvalid <= 1'b0;
+    do @(posedge clk); while (!rvalid);
+    engine_reset(8 + $urandom % 24);
+    @(negedge clk);
+    check(rvalid && rresp == Okay && rdata == 32'h534E_4B46,
+          "owed read response offered in the first cycle after reset");
+    expect_one_rresp(32'h534E_4B46, "read of ID owed at the reset");
+  endtask
+
+  // A read address held at the reset is read in the first cycle after it, on
+  // the reset registers, and answered in the second
+  task automatic test_reset_read_address();
+    write_ok(RegIrqEnable, 32'h3);
+    arvalid <= 1'b1;
+    araddr  <= RegIrqEnable;
+    rready  <= 1'b0;
+    do @(posedge clk); while (!arready);
+    arvalid <= 1'b0;
+    engine_reset(8 + $urandom % 24);
+    @(negedge clk);
+    check(!rvalid, "held read not yet answered in the first cycle after reset");
+    @(negedge clk);
+    check(rvalid && rdata == 32'h0,
+          "held read answered from the reset registers in the second cycle");
+    expect_one_rresp(32'h0, "read of IRQ_ENABLE held at the reset");
+  endtask
+
+  task automatic test_port_reset();
+    test_reset_write_address();
+    test_reset_write_data();
+    test_reset_write_response(4'hF, Okay);
+    test_reset_write_response(4'h3, Slverr);
+    test_reset_read_response();
+    test_reset_read_address();
+    test_reset_values();
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -1499,7 +1710,10 @@ module tb;
     wdata = '0;
     wstrb = '0;
     pwr.quiescent = 1'b0;
-    repeat (10) @(posedge clk);
+
+    // Power-on reset must be a cold one, or the register port keeps the
+    // unknown record it started with
+    repeat (ColdResetCycles + 8) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
 
@@ -1524,6 +1738,8 @@ module tb;
     ready_percent = 70;
     max_latency   = 12;
     test_reset_in_traffic();
+    test_wready_path();
+    test_port_reset();
     test_mul();
 
     if (errors == 0 && checks > 0) begin
