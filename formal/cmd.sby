@@ -2,20 +2,28 @@
 # taken into the queue gets exactly one completion record, in ring order and
 # at its own completion slot, whatever its code (CANCELLED and ABORT
 # included), and none is owed once the unit is idle or posts its error.
-# bmc: bounded to 20 cycles. The cover task reaches a CANCELLED record after
-# the queue was full at step 13 and an ABORT record at step 15, so the depth
+# The register port, under engine resets of any length and timing: no
+# response offered in reset, an owed response offered again with its code and
+# data, write data only after its address, one write and one read at a time,
+# a response only for an access taken, and every access answered after at
+# most one cycle out of reset once its address (and data) are held.
+# bmc: bounded to 22 cycles. The cover task reaches a CANCELLED record after
+# the queue was full at step 15 and an ABORT record at step 17, so the depth
 # holds a full queue, its cancellation and the records behind it.
+# The port's record has no reset of its own, and a cold reset (32 cycles) is
+# longer than the proof, so the harness assumes that the record starts empty.
 # The descriptor check is a stand-in with the same two-stage timing and a free
 # code, because the front end does not read $onehot.
-# Planted fault: leaving the queue head in place on a cancel fails the record
-# order at step 12.
+# Planted faults: leaving the queue head in place on a cancel fails the record
+# order at step 14, and clearing the write record on an engine reset fails the
+# one-write check at step 3.
 [tasks]
 bmc
 cover
 
 [options]
 bmc: mode bmc
-bmc: depth 20
+bmc: depth 22
 cover: mode cover
 cover: depth 40
 timeout 600
