@@ -209,7 +209,22 @@ module snk_cmd_regs
     end
   end
 
-  assign write_resp = write_ok ? RespOkay : RespSlverr;
+  // A write whose address an engine reset found held is answered SLVERR and
+  // changes nothing, because the reset has cleared the bases and sizes it may
+  // depend on.
+  logic write_void;
+
+  always_ff @(posedge clk) begin
+    if (cold) begin
+      write_void <= 1'b0;
+    end else if (!rst_n) begin
+      write_void <= write_void || aw_held;
+    end else if (write_now) begin
+      write_void <= 1'b0;
+    end
+  end
+
+  assign write_resp = (write_ok && !write_void) ? RespOkay : RespSlverr;
 
   // Write response
   always_ff @(posedge clk) begin
@@ -230,7 +245,7 @@ module snk_cmd_regs
 
   // Register state
   logic write_reg;
-  assign write_reg = write_now && write_ok;
+  assign write_reg = write_now && write_ok && !write_void;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -1577,7 +1577,7 @@ module tb;
   endtask
 
   // Write address taken, data not yet offered, then an engine reset. The
-  // data is taken after Q_EXIT and the write acts on the reset registers.
+  // data is taken after Q_EXIT, and the write is refused and changes nothing.
   task automatic test_reset_write_address();
     int unsigned waited = 0;
     write_ok(RegIrqEnable, 32'h0);
@@ -1597,11 +1597,12 @@ module tb;
     end while (!wready && waited < 2000);
     check(wready, "write data taken after the reset");
     wvalid <= 1'b0;
-    expect_one_bresp(Okay, "write whose address was taken before the reset");
-    read_expect(RegIrqEnable, 32'h3);
+    expect_one_bresp(Slverr, "write whose address was taken before the reset");
+    read_expect(RegIrqEnable, 32'h0);
   endtask
 
-  // Address and data both taken, then an engine reset before the write
+  // Address and data both taken, then an engine reset before the write, which
+  // is refused and changes nothing
   task automatic test_reset_write_data();
     write_ok(RegIrqEnable, 32'h0);
     awvalid <= 1'b1;
@@ -1620,8 +1621,8 @@ module tb;
       end
     join
     engine_reset(8 + $urandom % 24);
-    expect_one_bresp(Okay, "write whose data was taken before the reset");
-    read_expect(RegIrqEnable, 32'h2);
+    expect_one_bresp(Slverr, "write whose data was taken before the reset");
+    read_expect(RegIrqEnable, 32'h0);
   endtask
 
   // A write response owed at the reset is offered again from the first cycle
