@@ -190,8 +190,8 @@ STATUS bits:
 ====== ============= ===========================================================
 Bits   Field         Meaning
 ====== ============= ===========================================================
-0      BUSY          A job runs or is queued, a ring fetch or record write is in
-                     flight, or an error is being handled
+0      BUSY          A job runs or is queued, a ring fetch, an output header write
+                     or a record write is in flight, or an error is being handled
 1      RUNNING       A job has been handed to the sequencer and has not completed
 2      HALTED        An error has been posted and not yet cleared
 3      QUIESCENT     ``qaccept_n`` is low: a quiescence request was accepted, or
@@ -295,8 +295,9 @@ Offset    Field    Type   Meaning
 7         reserved u8     0
 8         scale    u64    log2 scale of the output as unsigned Q16.32 in bits
                           [47:0], 0 unless status is 0
-16        cycles   u32    Cycles from the start of the job to its completion,
-                          saturating, 0 for a job that never started
+16        cycles   u32    Cycles in which the job ran (STATUS.RUNNING set),
+                          saturating. It is 0 exactly for a job failed at
+                          the queue head (DESC, ALIGN) or CANCELLED
 20        index    u16    Ring index of the descriptor
 22        reserved        0 to the end of the record
 ========= ======== ====== ====================================================
@@ -424,9 +425,10 @@ and fails the job without starting it as follows. DESC is checked first.
 
 * DESC: the opcode is not 0x01, 0x02 or 0x03, a flag bit other than those of
   the opcode is set, a reserved field is nonzero (for MUL every geometry byte
-  is reserved), the mask field of a ROTSUM or MUL descriptor is nonzero, or a
-  geometry field is outside its range above. The
-  low six bits of out_stride and w_stride are judged by ALIGN, not DESC.
+  is reserved), the mask field of a ROTSUM or MUL descriptor is nonzero, a
+  geometry field is outside its range above, or the layer breaks a size rule
+  of Descriptors. The low six bits of out_stride and w_stride are judged by
+  ALIGN, not DESC.
 * ALIGN: any of the seven addresses, ws_size, or (for ROTSUM) out_stride or
   w_stride has one of its low six bits set. Every address field is checked,
   including those the opcode does not use.
@@ -1057,11 +1059,11 @@ record and, for every code but 0, in STATUS.ERROR once posted.
 Code  Name       Cause                                            Outcome
 ===== ========== ================================================ ====================================================
 0     NONE       success                                          output written
-1     DESC       descriptor, context or header field out of range job not started (no output written), or
-                                                                  stopped at a plaintext header
+1     DESC       descriptor, context or header field out of range job not started (queue head), no work issued
+                                                                  (sequencer), or stopped at a plaintext header
 2     ALIGN      address or size not a multiple of 64             job not started
-3     CAPACITY   the plan cannot fit, even with the workspace     job not started, or stopped before a call
-4     LEVEL      the layer needs more levels than the input has   job not started
+3     CAPACITY   the plan cannot fit, even with the workspace     no work issued, or stopped before a call
+4     LEVEL      the layer needs more levels than the input has   no work issued
 5     KEYDIR     a key directory or key header mismatch           job stopped
 6     AXI_RD     SLVERR or DECERR on a read                       job stopped after draining
 7     AXI_WR     SLVERR or DECERR on a write                      job stopped after draining
