@@ -1307,4 +1307,12 @@ ROTSUM outputs over each other                     The job runs as usual. Each b
                                                    beat of one of them (order is free), except that the headers are
                                                    written after every data write of the job, so a header wins over
                                                    the data of another output.
+ABORT or ENABLE cleared while the drain window     The fetch counts as in flight and is issued when the window
+after a reset holds a ring fetch                   ends. After ABORT its data is discarded and ABORT is posted only
+                                                   then. With ENABLE clear its entries are queued.
+A ring beat arriving in the cycle in which the     The entry is queued and then cancelled, or discarded and fetched
+unit stops                                         again after the clear (order is free).
+A stop while the queue head is handed to the       The job runs and ends as a running job does at that stop (with
+sequencer                                          its own code, or ABORT after an abort), or it is cancelled
+                                                   (order is free).
 ================================================== ================================================================
