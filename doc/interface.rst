@@ -131,6 +131,10 @@ Register map
 
 Offsets are byte offsets on the register port. Access types: RO read-only,
 RW read and write, W1 write one to act (reads zero), W1C write one to clear.
+Reserved bits read as zero and ignore writes, and setting them does not change
+the response to a write. In the writable registers they are the bits that no
+field names in CTRL, IRQ_ENABLE and IRQ_STATUS, bits [5:0] of RING_BASE_LO
+and CPL_BASE_LO, and bits [31:8] of RING_BASE_HI and CPL_BASE_HI.
 
 =========== ================== ====== ============ ===========================================
 Offset      Name               Access Reset        Description
@@ -226,8 +230,7 @@ while CTRL.ENABLE is set or STATUS.BUSY is set. A write to a locked register
 is answered with SLVERR and changes nothing. A write of a value to RING_SIZE
 that is not a power of two from 2 to 32768 is refused in the same way. An
 accepted write to RING_SIZE also sets RING_HEAD, RING_TAIL and CPL_INDEX to
-zero. A write to RING_TAIL of a value not below RING_SIZE is refused. Bits
-[5:0] of the base registers are read as zero and ignore writes.
+zero. A write to RING_TAIL of a value not below RING_SIZE is refused.
 
 Performance counters
 ~~~~~~~~~~~~~~~~~~~~
@@ -571,9 +574,11 @@ p_limbs k when the weights are applied before ModDown (O ≤ R), 0 when they
         are applied after it (O > R)
 ======= ===================================================================
 
-The scale is taken from the same header, and the rest of it is ignored. The
-check is part of the call's setup. It comes after the key directory entries
-and the key headers of the call and before the capacity tries (see Capacity).
+A ROTSUM's output scale uses the scale of ``W[0][0]``. A CONV job's output
+scale uses the scales of ``U_(0,0)`` and ``M_0``, and the scales of later
+headers are ignored. The rest of each header is ignored. The check is part of
+the call's setup. It comes after the key directory entries and the key
+headers of the call and before the capacity tries (see Capacity).
 The engine reads no other plaintext header, so software must write every
 other weight and mask at the job's ring degree with the limbs that the
 arithmetic specification gives.
@@ -1144,7 +1149,11 @@ address and length) is not cleared by an engine reset. After such a reset the
 mover first finishes that burst, issuing its address if it was still pending
 and then the remaining beats with ``wstrb`` zero and ``wlast`` on the last one,
 before any other request. The drain window ends only once that burst is
-closed.
+closed. The mover may raise ``awvalid`` of that burst in the first cycle after
+``rst_n`` rises, and ``wvalid`` of its next beat from the second cycle, because
+the interconnect was not reset and still waits for them. The AXI rule for a
+reset that the interconnect shares (valid only after a rising edge with the
+reset high) therefore does not apply.
 
 A reset held low for ``snk_pkg::ColdResetCycles`` (32) or more consecutive
 cycles with the clock running is a cold reset and clears the record. The mover
