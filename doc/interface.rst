@@ -131,6 +131,10 @@ Register map
 
 Offsets are byte offsets on the register port. Access types: RO read-only,
 RW read and write, W1 write one to act (reads zero), W1C write one to clear.
+Reserved bits read as zero and ignore writes, and setting them does not change
+the response to a write. In the writable registers they are the bits that no
+field names in CTRL, IRQ_ENABLE and IRQ_STATUS, bits [5:0] of RING_BASE_LO
+and CPL_BASE_LO, and bits [31:8] of RING_BASE_HI and CPL_BASE_HI.
 
 =========== ================== ====== ============ ===========================================
 Offset      Name               Access Reset        Description
@@ -191,8 +195,8 @@ STATUS bits:
 ====== ============= ===========================================================
 Bits   Field         Meaning
 ====== ============= ===========================================================
-0      BUSY          A job runs or is queued, a ring fetch or record write is in
-                     flight, or an error is being handled
+0      BUSY          A job runs or is queued, a ring fetch, an output header write
+                     or a record write is in flight, or an error is being handled
 1      RUNNING       A job has been handed to the sequencer and has not completed
 2      HALTED        An error has been posted and not yet cleared
 3      QUIESCENT     ``qaccept_n`` is low: a quiescence request was accepted, or
@@ -227,8 +231,7 @@ while CTRL.ENABLE is set or STATUS.BUSY is set. A write to a locked register
 is answered with SLVERR and changes nothing. A write of a value to RING_SIZE
 that is not a power of two from 2 to 32768 is refused in the same way. An
 accepted write to RING_SIZE also sets RING_HEAD, RING_TAIL and CPL_INDEX to
-zero. A write to RING_TAIL of a value not below RING_SIZE is refused. Bits
-[5:0] of the base registers are read as zero and ignore writes.
+zero. A write to RING_TAIL of a value not below RING_SIZE is refused.
 
 Performance counters
 ~~~~~~~~~~~~~~~~~~~~
@@ -296,8 +299,9 @@ Offset    Field    Type   Meaning
 7         reserved u8     0
 8         scale    u64    log2 scale of the output as unsigned Q16.32 in bits
                           [47:0], 0 unless status is 0
-16        cycles   u32    Cycles from the start of the job to its completion,
-                          saturating, 0 for a job that never started
+16        cycles   u32    Cycles in which the job ran (STATUS.RUNNING set),
+                          saturating. It is 0 exactly for a job failed at
+                          the queue head (DESC, ALIGN) or CANCELLED
 20        index    u16    Ring index of the descriptor
 22        reserved        0 to the end of the record
 ========= ======== ====== ====================================================
@@ -425,9 +429,10 @@ and fails the job without starting it as follows. DESC is checked first.
 
 * DESC: the opcode is not 0x01, 0x02 or 0x03, a flag bit other than those of
   the opcode is set, a reserved field is nonzero (for MUL every geometry byte
-  is reserved), the mask field of a ROTSUM or MUL descriptor is nonzero, or a
-  geometry field is outside its range above. The
-  low six bits of out_stride and w_stride are judged by ALIGN, not DESC.
+  is reserved), the mask field of a ROTSUM or MUL descriptor is nonzero, a
+  geometry field is outside its range above, or the layer breaks a size rule
+  of Descriptors. The low six bits of out_stride and w_stride are judged by
+  ALIGN, not DESC.
 * ALIGN: any of the seven addresses, ws_size, or (for ROTSUM) out_stride or
   w_stride has one of its low six bits set. Every address field is checked,
   including those the opcode does not use.
@@ -570,9 +575,11 @@ p_limbs k when the weights are applied before ModDown (O ≤ R), 0 when they
         are applied after it (O > R)
 ======= ===================================================================
 
-The scale is taken from the same header, and the rest of it is ignored. The
-check is part of the call's setup. It comes after the key directory entries
-and the key headers of the call and before the capacity tries (see Capacity).
+A ROTSUM's output scale uses the scale of ``W[0][0]``. A CONV job's output
+scale uses the scales of ``U_(0,0)`` and ``M_0``, and the scales of later
+headers are ignored. The rest of each header is ignored. The check is part of
+the call's setup. It comes after the key directory entries and the key
+headers of the call and before the capacity tries (see Capacity).
 The engine reads no other plaintext header, so software must write every
 other weight and mask at the job's ring degree with the limbs that the
 arithmetic specification gives.
@@ -1058,11 +1065,11 @@ record and, for every code but 0, in STATUS.ERROR once posted.
 Code  Name       Cause                                            Outcome
 ===== ========== ================================================ ====================================================
 0     NONE       success                                          output written
-1     DESC       descriptor, context or header field out of range job not started (no output written), or
-                                                                  stopped at a plaintext header
+1     DESC       descriptor, context or header field out of range job not started (queue head), no work issued
+                                                                  (sequencer), or stopped at a plaintext header
 2     ALIGN      address or size not a multiple of 64             job not started
-3     CAPACITY   the plan cannot fit, even with the workspace     job not started, or stopped before a call
-4     LEVEL      the layer needs more levels than the input has   job not started
+3     CAPACITY   the plan cannot fit, even with the workspace     no work issued, or stopped before a call
+4     LEVEL      the layer needs more levels than the input has   no work issued
 5     KEYDIR     a key directory or key header mismatch           job stopped
 6     AXI_RD     SLVERR or DECERR on a read                       job stopped after draining
 7     AXI_WR     SLVERR or DECERR on a write                      job stopped after draining
@@ -1143,7 +1150,11 @@ address and length) is not cleared by an engine reset. After such a reset the
 mover first finishes that burst, issuing its address if it was still pending
 and then the remaining beats with ``wstrb`` zero and ``wlast`` on the last one,
 before any other request. The drain window ends only once that burst is
-closed.
+closed. The mover may raise ``awvalid`` of that burst in the first cycle after
+``rst_n`` rises, and ``wvalid`` of its next beat from the second cycle, because
+the interconnect was not reset and still waits for them. The AXI rule for a
+reset that the interconnect shares (valid only after a rising edge with the
+reset high) therefore does not apply.
 
 A reset held low for ``snk_pkg::ColdResetCycles`` (32) or more consecutive
 cycles with the clock running is a cold reset and clears the record. The mover
@@ -1324,4 +1335,12 @@ ROTSUM outputs over each other                     The job runs as usual. Each b
                                                    beat of one of them (order is free), except that the headers are
                                                    written after every data write of the job, so a header wins over
                                                    the data of another output.
+ABORT or ENABLE cleared while the drain window     The fetch counts as in flight and is issued when the window
+after a reset holds a ring fetch                   ends. After ABORT its data is discarded and ABORT is posted only
+                                                   then. With ENABLE clear its entries are queued.
+A ring beat arriving in the cycle in which the     The entry is queued and then cancelled, or discarded and fetched
+unit stops                                         again after the clear (order is free).
+A stop while the queue head is handed to the       The job runs and ends as a running job does at that stop (with
+sequencer                                          its own code, or ABORT after an abort), or it is cancelled
+                                                   (order is free).
 ================================================== ================================================================
