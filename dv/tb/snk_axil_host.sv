@@ -178,6 +178,34 @@ module snk_axil_host
       in_use = 0;
     endtask
 
+    // One channel at a time from the next clock edge, for tests that hold a phase back or probe
+    // the port between edges. Nothing else may drive the host meanwhile.
+    task drive_write_address(input bit valid, input int unsigned addr);
+      awvalid <= valid;
+      awaddr <= addr[ADDR_W-1:0];
+      awprot <= 3'b000;
+    endtask
+
+    task drive_write_data(input bit valid, input int unsigned data, input logic [DATA_W/8-1:0] strobe);
+      wvalid <= valid;
+      wdata <= data;
+      wstrb <= strobe;
+    endtask
+
+    task drive_read_address(input bit valid, input int unsigned addr);
+      arvalid <= valid;
+      araddr <= addr[ADDR_W-1:0];
+      arprot <= 3'b000;
+    endtask
+
+    task drive_bready(input bit ready);
+      bready <= ready;
+    endtask
+
+    task drive_rready(input bit ready);
+      rready <= ready;
+    endtask
+
     // Named register access, OKAY expected
     task write_reg(input string name, input int unsigned data);
       logic [1:0] resp;
@@ -235,6 +263,26 @@ module snk_axil_host
 
   task automatic write_reg(input string name, input int unsigned data);
     access.write_reg(name, data);
+  endtask
+
+  task automatic drive_write_address(input bit valid, input int unsigned addr);
+    access.drive_write_address(valid, addr);
+  endtask
+
+  task automatic drive_write_data(input bit valid, input int unsigned data, input logic [DATA_W/8-1:0] strobe);
+    access.drive_write_data(valid, data, strobe);
+  endtask
+
+  task automatic drive_read_address(input bit valid, input int unsigned addr);
+    access.drive_read_address(valid, addr);
+  endtask
+
+  task automatic drive_bready(input bit ready);
+    access.drive_bready(ready);
+  endtask
+
+  task automatic drive_rready(input bit ready);
+    access.drive_rready(ready);
   endtask
 
   task automatic read_reg(input string name, output int unsigned data);

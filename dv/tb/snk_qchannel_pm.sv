@@ -23,16 +23,25 @@ module snk_qchannel_pm
   pm_state_e state = PmRun;
   bit auto_exit = 1'b1;
 
+  // Knobs: stop the clock on an accept, and hold it for a probe between two edges
+  bit gate_clock = 1'b1;
+  bit hold_clock = 1'b0;
+
   // Statistics
   int unsigned accepts = 0;
   int unsigned denials = 0;
   int unsigned exits = 0;
   longint unsigned stopped_cycles = 0;
 
+  logic clock_on;
+
   initial begin
     qreq_n = 1'b1;
-    clock_enable = 1'b1;
+    clock_on = 1'b1;
   end
+
+  // The reset controller runs the engine clock while it holds rst_n low
+  assign clock_enable = (clock_on && !hold_clock) || rst_n !== 1'b1;
 
   // Ask for idle; returns whether the engine accepted
   task automatic request_idle(output bit accepted);
@@ -52,9 +61,10 @@ module snk_qchannel_pm
       do @(posedge clk); while (qdeny === 1'b1);
       state = PmRun;
     end else begin
-      accepts++;
+      // An engine reset also drops QACCEPTn and leaves the engine in Q_STOPPED, with no accept
+      if (rst_n === 1'b1) accepts++;
       accepted = 1;
-      clock_enable <= 1'b0;
+      if (gate_clock) clock_on <= 1'b0;
       state = PmStopped;
     end
   endtask
@@ -63,7 +73,7 @@ module snk_qchannel_pm
   task automatic exit_idle();
     if (state != PmStopped) return;
     state = PmExit;
-    clock_enable <= 1'b1;
+    clock_on <= 1'b1;
     repeat (2) @(posedge clk);
     qreq_n <= 1'b1;
     do @(posedge clk); while (qaccept_n !== 1'b1);
@@ -83,6 +93,23 @@ module snk_qchannel_pm
     if (state == PmStopped) begin
       stopped_cycles++;
       if (auto_exit && qactive === 1'b1) fork exit_idle(); join_none
+    end
+  end
+
+  // Engine reset: QACCEPTn and QDENY fall in its first cycle. From run that is Q_EXIT until
+  // QACCEPTn rises after the release. From a request, a denial or a stop it is Q_STOPPED until
+  // this manager raises QREQn.
+  bit reset_exit = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) begin
+      if (state == PmRun) begin
+        state = PmExit;
+        reset_exit = 1'b1;
+      end
+    end else if (reset_exit && qaccept_n === 1'b1) begin
+      reset_exit = 1'b0;
+      state = PmRun;
     end
   end
 

@@ -282,15 +282,22 @@ module tb
       .retire_tag(dut.ntt_uop.retire_tag)
   );
 
-  // Quiescent engine takes no register access
+  // Quiescent engine takes no register access and issues no memory request. After an engine
+  // reset the mover still closes a write burst that it had open, in Q_EXIT or Q_STOPPED too, so
+  // its write address is let through until the next WLAST or until QACCEPTn rises.
+  bit closing_burst = 1'b0;
+
   always @(posedge clk_free) begin
     if (rst_n === 1'b1 && qaccept_n === 1'b0) begin
       if ((s_axil_awvalid && s_axil_awready === 1'b1) || (s_axil_arvalid && s_axil_arready === 1'b1) ||
           (s_axil_wvalid && s_axil_wready === 1'b1))
         fail("tb", "register port accepted a transfer while quiescent");
-      if (m_axi_arvalid === 1'b1 || m_axi_awvalid === 1'b1)
+      if (m_axi_arvalid === 1'b1 || (m_axi_awvalid === 1'b1 && !closing_burst))
         fail("tb", "memory request issued while quiescent");
     end
+    if (rst_n !== 1'b1) closing_burst = 1'b1;
+    else if (qaccept_n === 1'b1 || (m_axi_wvalid === 1'b1 && m_axi_wready === 1'b1 && m_axi_wlast === 1'b1))
+      closing_burst = 1'b0;
   end
 
   // Control outputs known out of reset
