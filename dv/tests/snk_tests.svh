@@ -5,6 +5,7 @@
 `include "test_abort.svh"
 `include "test_qchannel.svh"
 `include "test_reset.svh"
+`include "test_port_reset.svh"
 `include "test_rotsum.svh"
 `include "test_conv.svh"
 `include "test_keystream.svh"
@@ -45,6 +46,7 @@
       "ring": test_ring();
       "qchannel": test_qchannel();
       "reset": test_reset();
+      "port_reset": test_port_reset();
       "axi_error": test_axi_error();
       "abort": test_abort();
       "axi_error_job": test_axi_error_job();
