@@ -10,29 +10,14 @@ failing the run.
 Failing tests
 -------------
 
-Five rows of ``dv/tests.txt`` fail today, and ``dv/known_failures.txt`` lists
-them. The first two aim at a case that no row reaches, and each job in them
+Two rows of ``dv/tests.txt`` fail today, and ``dv/known_failures.txt`` lists
+them. Each aims at a case that no row reaches, and each job in them
 matches the model bit for bit.
 
 * top-red-sleep_compute expects an NTT or lanes access to wait on a
   sleeping bank. It never sees one (see Weaknesses).
 * top-red-context_refill expects a read of context constants while
   micro-ops of the job are pending. It never sees one (see Weaknesses).
-
-The other three, top-port_reset, top-red-port_reset and
-top-red-vl-port_reset, check the Q-channel and the register port across an
-engine reset as the interface document gives them (sections Reset and
-Q-channel), and that write data is taken only from the cycle after its
-address. The RTL does not follow those rules yet. In the runs of all three
-rows, QACCEPTn was high in the reset cycles and
-right after them, and an engine reset in Q_STOPPED came out in run with QREQn
-still low. A response owed at a reset (RVALID or BVALID) was still offered in
-the first reset cycle and never again, and write data held back through a
-reset was never taken, so neither access got a response. A read offered in
-the first cycle after a reset was accepted in that cycle, not the third.
-WREADY followed AWVALID between clock edges, and write data offered with or
-before its address was taken in the cycle of the address. The rotation sum
-that runs under the WREADY probes matches the model.
 
 The row top-red-abort_failed found that an abort written while a job
 drained after a read error ended the job with ABORT, although the interface
@@ -307,9 +292,11 @@ Weaknesses
   2 sources, 1 destination, pending queues of 2 and 1 micro-op in flight per
   unit. The same proof with 2 destinations and 2 in flight also passed, in
   about 5 minutes on a loaded machine, so it is left out of the target.
-* The command unit's proof is bounded to 20 cycles on a queue of 2. Its
+* The command unit's proof is bounded to 22 cycles on a queue of 2. Its
   descriptor check is replaced by a stand-in with the same timing and a free
-  code, because the proofs' front end does not read ``$onehot``.
+  code, because the proofs' front end does not read ``$onehot``. It assumes
+  that the register port's record starts empty, because the cold reset that
+  clears it (32 cycles) is longer than the proof.
 * The lanes' progress proof is bounded to 27 cycles, so its bound of 23
   cycles is checked for the first micro-ops after reset only. It uses a
   stand-in for the datapath with the same latency, a read port that answers

@@ -215,7 +215,7 @@
     return text;
   endfunction
 
-  // Case A: reset in Q_RUN with QREQn high gives Q_EXIT, which ends in Q_RUN in the third cycle
+  // Case A: reset in Q_RUN with QREQn high gives Q_EXIT, which ends in Q_RUN in the fourth cycle
   task automatic port_q_exit();
     string where = "port_reset A";
     bit as_specified = 1;
@@ -227,11 +227,11 @@
     port_reset(where, 12);
     repeat (WatchAfter + 1) @(posedge clk);
 
-    // Cycles 1 and 2 low, 3 on high
-    for (int unsigned i = 0; i < WatchAfter; i++) if (qaccept_after[i] != (i >= 2)) as_specified = 0;
+    // Cycles 1 to 3 low, 4 on high
+    for (int unsigned i = 0; i < WatchAfter; i++) if (qaccept_after[i] != (i >= 3)) as_specified = 0;
     note(where, $sformatf("QACCEPTn in cycles 1 to %0d after the release: %s", WatchAfter, qaccept_text()));
     if (!as_specified)
-      fail(where, $sformatf("QACCEPTn after the release %s, expected low in cycles 1 and 2 and high from 3",
+      fail(where, $sformatf("QACCEPTn after the release %s, expected low in cycles 1 to 3 and high from 4",
                             qaccept_text()));
     if (qdeny_cycles != 0) fail(where, $sformatf("QDENY high in %0d cycles after the release", qdeny_cycles));
     if (pm.running()) host.expect_reg("STATUS", host.field_value("STATUS.QUIESCENT", 1), 0);
@@ -329,7 +329,7 @@
     // Data and BREADY from the first cycle after the release
     host.drive_bready(1'b1);
     offer_write_data(value, 40, data_taken);
-    collect_write_response(where, "write of IRQ_ENABLE across the reset", RespOkay);
+    collect_write_response(where, "write of IRQ_ENABLE across the reset", RespSlverr);
     if (data_taken == 0) begin
       fail(where, "write data not accepted within 40 cycles of the release");
     end else begin
@@ -337,9 +337,10 @@
       if (qaccept_rise_cycle <= release_cycle || w_cycle < qaccept_rise_cycle)
         fail(where, $sformatf("write data taken in cycle %0d, before QACCEPTn rose", data_taken));
     end
+    // A write whose address the reset found held changes nothing
     host.read(host.offset("IRQ_ENABLE"), readback, resp);
-    if (resp !== RespOkay || readback != value)
-      fail(where, $sformatf("IRQ_ENABLE reads %h with %b after the write, expected %h", readback, resp, value));
+    if (resp !== RespOkay || readback != 0)
+      fail(where, $sformatf("IRQ_ENABLE reads %h with %b after the refused write, expected 0", readback, resp));
   endtask
 
   // Case 2: a response owed at the reset is offered again from the first cycle after it
@@ -441,12 +442,12 @@
       end
       repeat (delay) @(posedge clk);
       port_reset(where, random.range(MinResetCycles, ColdResetCycles - 1));
-      collect_write_response(where, "write of IRQ_ENABLE", RespOkay);
-
-      // Written before the reset and cleared by it, or written after it
+      // The port writes in the cycle after it takes the data. A reset from that cycle finds the
+      // write held and refuses it (SLVERR), and a later one clears a write already made (OKAY).
+      collect_write_response(where, "write of IRQ_ENABLE", delay == 0 ? RespSlverr : RespOkay);
       host.read(host.offset("IRQ_ENABLE"), readback, resp);
-      if (resp !== RespOkay || (readback != 0 && readback != value))
-        fail(where, $sformatf("IRQ_ENABLE reads %h with %b, expected 0 or %h", readback, resp, value));
+      if (resp !== RespOkay || readback != 0)
+        fail(where, $sformatf("IRQ_ENABLE reads %h with %b, expected 0", readback, resp));
       else note(where, $sformatf("IRQ_ENABLE reads %h", readback));
     end
   endtask
@@ -466,19 +467,19 @@
       port_fresh(where, 0);
       port_reset(where, lengths[i]);
       offer_read_address(host.offset("ID"), 20, taken);
-      if (taken != 3)
-        fail(where, $sformatf("read offered in the first cycle after the release accepted in cycle %0d, expected 3",
+      if (taken != 4)
+        fail(where, $sformatf("read offered in the first cycle after the release accepted in cycle %0d, expected 4",
                               taken));
       if (taken != 0) collect_read_response(where, "first read after the reset", constant("ID_VALUE"));
 
-      // A write offered with its data in the first cycle: address in cycle 3, data later
+      // A write offered with its data in the first cycle: address in cycle 4, data later
       watch_clear();
       value = random.range(1, 3);
       port_reset(where, lengths[i]);
       offer_write(host.offset("IRQ_ENABLE"), value, 0, address_taken, data_taken);
-      if (address_taken != 3)
+      if (address_taken != 4)
         fail(where, $sformatf(
-             "write address offered in the first cycle after the release accepted in cycle %0d, expected 3",
+             "write address offered in the first cycle after the release accepted in cycle %0d, expected 4",
              address_taken));
       if (data_taken != 0 && data_taken <= address_taken)
         fail(where, $sformatf("write data taken in cycle %0d with its address taken in cycle %0d", data_taken,
