@@ -1080,6 +1080,15 @@ commit 2816bc1, from which it was laid out and proved again (543 s of wall
 time and 6.3 GB) because the build folder had no earlier layout. The other
 units keep their rows.
 
+The register port's record across an engine reset and the Q-channel's reset
+rule changed the RTL of the command unit's register file and of the power
+controller and nothing else, so those two were laid out again with the
+targets of ``make pnr`` for ``PNR_UNITS=snk_pwr`` at commit b6699a1 and
+``PNR_UNITS=snk_cmd`` at commit f2f7682, whose RTL of each unit is the final
+one, each with ``PNR_CORES=2`` beside test runs and the other closure jobs.
+Both met every check at the first attempt, and both routed netlists were
+proved equal to their RTL. No ECO or metal change was made to either layout.
+
 .. list-table:: Reduced build after routing (ps)
    :header-rows: 1
 
@@ -1094,12 +1103,12 @@ units keep their rows.
      - DRC
      - Equivalence
    * - snk_cmd
-     - 40,983
-     - 138,858
-     - 133.9
-     - 99.6
-     - 628.9
-     - 29.5
+     - 41,155
+     - 138,371
+     - 181.9
+     - 104.7
+     - 699.4
+     - 35.2
      - 0
      - 0
      - proved
@@ -1184,12 +1193,12 @@ units keep their rows.
      - 0
      - proved
    * - snk_pwr
-     - 98
-     - 416
-     - 548.8
-     - 96.0
-     - 709.8
-     - 40.8
+     - 97
+     - 407
+     - 537.3
+     - 96.1
+     - 704.8
+     - 40.3
      - 0
      - 0
      - proved
@@ -1216,8 +1225,8 @@ under a load of about 10 to 20.
 The snk_spad and snk_auto rows keep the figures of their layouts of commit
 6b9973c. Those ran on four cores of the build machine under a load of about
 10 to 17, two layouts at a time, each with two cores and a proof with four
-threads. The snk_pwr row keeps the figures of its own layout, which had one
-core.
+threads. The snk_cmd and snk_pwr rows are those of their layouts after the
+register port's reset change.
 
 .. list-table:: Run time and memory of each layout and proof
    :header-rows: 1
@@ -1231,13 +1240,13 @@ core.
      - Proof CPU (s)
      - Proof memory (GB)
    * - snk_cmd
-     - 25b80d9
-     - 1,207
-     - 272
+     - f2f7682
+     - 213
+     - 304
      - 1.0
-     - 68
-     - 57
-     - 0.8
+     - 22
+     - 53
+     - 0.9
    * - snk_seq_expand
      - 25b80d9
      - 1,727
@@ -1303,11 +1312,11 @@ core.
      - 116
      - 1.7
    * - snk_pwr
-     - ee6722a
-     - 204
-     - 54
+     - b6699a1
+     - 55
+     - 55
      - 0.4
-     - 10
+     - 1
      - 3
      - 0.1
 
