@@ -104,7 +104,11 @@ and the NTT unit) shows a miss of several nanoseconds there that is not a
 logic depth. CPU time and peak memory are those of synthesis alone, as its log
 gives them, with two threads on the shared build machine.
 
-The summary below is the one ``make synth`` printed for the final RTL of
+The command unit and the power controller were synthesized again after the
+register port's reset change, by their own targets at commits f2f7682 and
+b6699a1, whose RTL of each unit is the final one, and their rows are taken
+from those runs. No other unit's RTL or package changed. The rest of the
+summary below is the one ``make synth`` printed for the final RTL of
 the module split. The sequencer's row was synthesized from the RTL of commit
 f3d17c3. The
 RTL of every other unit and part is the same there as at commit 2816bc1, so
@@ -122,10 +126,10 @@ the margin.
      - STA setup WC (ps)
      - STA hold BC (ps)
    * - snk_cmd
-     - 41,075
-     - 46
-     - 157
-     - 366.6
+     - 41,183
+     - 38
+     - 149
+     - 402.3
      - -33.6
    * - snk_seq
      - 423,145
@@ -164,11 +168,11 @@ the margin.
      - -2819.1
      - -41.1
    * - snk_pwr
-     - 490
-     - 393
-     - 504
-     - 635.1
-     - -35.2
+     - 489
+     - 342
+     - 453
+     - 572.3
+     - -27.8
    * - snk_spad_bank
      - 21,208
      - 70
@@ -260,17 +264,17 @@ input delay, and the part has 18,854 port bits.
      - CPU time (s)
      - Peak memory (MB)
    * - snk_cmd
-     - 4d946bb
-     - 41,075
+     - f2f7682
+     - 41,183
      - 0
      - 111
-     - 46
-     - 366.6
+     - 38
+     - 402.3
      - -34.7
-     - 731.6
+     - 664.9
      - -33.6
-     - 4.5
-     - 283
+     - 14.0
+     - 289
    * - snk_seq
      - 25b80d9
      - 409,329
@@ -392,16 +396,16 @@ input delay, and the part has 18,854 port bits.
      - 296
      - 2,866
    * - snk_pwr
-     - 4d946bb
-     - 490
+     - b6699a1
+     - 489
      - 0
      - 111
-     - 393
-     - 635.1
-     - -38.2
-     - 732.3
-     - -35.2
-     - 0.2
+     - 342
+     - 572.3
+     - -20.4
+     - 702.4
+     - -27.8
+     - 0.3
      - 80
 
 Every unit and part meets 450 MHz at the slow corner by the estimate, and the
@@ -424,10 +428,11 @@ spare time for area.
 
 Under the margin every control unit and scratchpad part meets the clock with
 111 ps or more, as the table below shows. Synthesis works harder against the
-tighter target, so the command unit has 46 ps under the margin (157 ps against
-the clock) where it had 18 ps at margin 0 on commit 25b80d9, and its latest
-path has moved from the held descriptor (``job_desc[97]`` to
-``header_addr[39]``) to the record writer's address. The arbiter has the
+tighter target, so the command unit has 38 ps under the margin (149 ps against
+the clock, at commit f2f7682 with the register port's reset change) where it
+had 18 ps at margin 0 on commit 25b80d9, and its latest path has moved from
+the held descriptor (``job_desc[97]`` to ``header_addr[39]``) to the record
+writer's address. The arbiter has the
 least room, 3 ps under the margin. It is combinational from its inputs to
 ``grant`` and is timed alone between the SDC's 30% port budgets, so its
 figure measures those budgets rather than the grant path, whose segments are
@@ -443,9 +448,9 @@ the margin.
      - Under the margin
      - Against the clock
    * - snk_cmd
-     - ``job_index[3]`` to ``rec_wr.req_addr[33]``
-     - 46
-     - 157
+     - ``job_index[0]`` to ``rec_wr.req_addr[39]``
+     - 38
+     - 149
    * - snk_dma
      - ``u_pack.fill[8]`` to ``pwr.mem_active``
      - 55
@@ -455,9 +460,9 @@ the margin.
      - 500
      - 611
    * - snk_pwr
-     - ``rst_n`` to ``pwr.bank_sleep[59]``
-     - 393
-     - 504
+     - ``rst_n`` to ``pwr.bank_sleep[34]``
+     - 342
+     - 453
    * - snk_spad_bank
      - ``launch_valid[6]`` to ``g_half[1].data_q[986]``
      - 70
