@@ -160,6 +160,15 @@ The full build is synthesized and timed in units and parts but not laid
 out, because even the reduced build is past the 40,000 cells of a
 whole-block layout.
 
+An engine reset on its own is supported only while the Q-channel is in
+Q_RUN or Q_STOPPED (interface document, section "Q-channel"). A reset in
+Q_REQUEST, Q_DENIED or Q_CONTINUE leaves the engine in Q_STOPPED while it
+may still owe the interconnect the rest of an open write burst or a register
+response, and no test resets the engine there. After every reset ``qactive``
+is high for the mover's drain window, in Q_STOPPED too, so a power manager
+that follows it wakes an engine that was reset while stopped, although that
+engine owes the interconnect nothing.
+
 Weaknesses
 ----------
 
