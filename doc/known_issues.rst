@@ -387,12 +387,13 @@ Weaknesses
   ends, so every wait on a sleeping bank with all units idle ends with the
   mover starting.
 * The feature table of the top-level tests (``dv/tests/README.rst``) leaves
-  two cases of the interface document with no test aimed at them: the
-  performance counters' high-word holding register (no test counts past
-  2^32), and L + 1 + k above 64, which cannot be made on its own because
-  L + 1 and k are each at most 32, so its DESC check is not reached from the
-  ports. A packing gap above 32 needs N = 2^15 or more and is not tested
-  (top-red-gap_max runs gap 32 at 2^12).
+  L + 1 + k above 64 with no test aimed at it. It cannot be made on its own
+  because L + 1 and k are each at most 32, so its DESC check is not reached
+  from the ports. A packing gap above 32 needs N = 2^15 or more and is not
+  tested (top-red-gap_max runs gap 32 at 2^12). The performance counters'
+  high-word holding register has no top-level test either, because no test
+  counts past 2^32. Only the register file's unit test (unit-cmd-regs), which
+  drives the counters itself, checks it.
 * The meeting-case rows aim at events that the ports show and sweep their
   register write over a window of cycles around them (dv/tests/README.rst).
   The interface document does not say how many cycles after the register
