@@ -135,11 +135,11 @@ Targets
        BC 16.7 ps (snk_seq_dispatch).
    * - Coverage
      - 90% of lines and branches
-     - Met. ``make coverage`` on commit 0b0e4d6, whose RTL is the current
-       one, gives 99.5% of lines (5,768 of 5,795) and 98.6% of branches
-       (1,913 of 1,940) over every RTL file, merged from the Verilator rows
+     - Met. ``make coverage`` on commit 7dc7f58, whose RTL is the current
+       one, gives 99.5% of lines (5,777 of 5,804) and 98.6% of branches
+       (1,921 of 1,948) over every RTL file, merged from the Verilator rows
        of ``dv/tests.txt`` (unit tests and top-level tests on both builds),
-       and hits all 71 cover points. The lowest file
+       and hits all 75 cover points. The lowest file
        is snk_seq_layer.sv at 90.7% of branches.
 
 Limits
