@@ -1558,9 +1558,10 @@ random traffic can reach. The sequencer, for example, never issues a
 micro-op there.
 
 Every run prints the checked outputs that it never drove high. The table
-lists them for the runs on commits 25b80d9, ad250c0, 56967b8, 7202818 and
-6b9973c,
-and the earlier runs at commits b4464fc and 9429f6b gave the same lists. Note that
+lists them for the run on commit f2f7682. The runs on commits 25b80d9,
+ad250c0, 56967b8, 7202818, 6b9973c, b4464fc and 9429f6b gave the same lists
+but for the power controller, whose ``pwr.quiescent`` was never high there,
+because the engine left reset in run. Note that
 ``qaccept_n`` is active low.
 
 .. list-table:: Checked control outputs never driven high
@@ -1619,14 +1620,24 @@ and the earlier runs at commits b4464fc and 9429f6b gave the same lists. Note th
      - none
    * - snk_pwr
      - 6
-     - qdeny, pwr.clk_en, pwr.quiescent
-     - pwr.quiescent
-     - qdeny, pwr.quiescent
+     - qdeny, pwr.clk_en
+     - none
+     - qdeny
 
 Results
 ~~~~~~~
 
-``make gate`` passes on commit ebce36b, the final RTL of the module split and
+``make gate`` passes on commit f2f7682, whose RTL is the current one, run as
+one target with ``make -j3 gate`` beside the layouts of the command unit,
+the long streamed runs, the accuracy layer, the coverage run and a CI run.
+Its netlists of the command unit and the power controller are new, with the
+register port's record across an engine reset and the Q-channel's reset
+rule. The nine unit runs took 31 s of wall time and 52 CPU-seconds (0.73 GB
+at most), the register test 14 s and 19 CPU-seconds (1.24 GB), and the
+rotation sum 2,392 s and 1,944 CPU-seconds (1.72 GB). Its record came after
+581,756 cycles at 1,165,917 ns, as before.
+
+Before that, ``make gate`` passed on commit ebce36b, the final RTL of the module split and
 the sequencer's timing changes, run as one target with ``make -j2 gate`` on
 six cores of the build machine beside the layouts, the long streamed runs and
 the accuracy layer. Only the sequencer's netlist is new there. The nine unit
@@ -1648,7 +1659,8 @@ commits ad250c0, 56967b8, 7202818, 6b9973c, b4464fc and 9429f6b also passed.
 
 CPU time in the table is user and system time together, and memory is the
 simulator's peak resident size. The figures of ``make gate-xstart`` are sums
-over its nine runs, and its peak is the largest of them (the sequencer).
+over its nine runs, and its peak is the largest of them (the sequencer). The
+table gives the run on commit f2f7682.
 
 .. list-table::
    :header-rows: 1
@@ -1661,25 +1673,26 @@ over its nine runs, and its peak is the largest of them (the sequencer).
      - Peak memory
    * - ``make gate-xstart``
      - passed, all nine units
-     - 59 s
+     - 31 s
      - 52 s
-     - 0.66 GB
+     - 0.73 GB
    * - ``make gate-top-regs``
      - passed
-     - 57 s
-     - 18 s
-     - 1.18 GB
+     - 14 s
+     - 19 s
+     - 1.24 GB
    * - ``make gate-top-rotsum``
      - passed, both outputs equal to the model, record after 581,756 cycles
        at 1,165,917 ns as in the RTL run of the same job
-     - 55 min
-     - 28 min
-     - 1.54 GB
+     - 40 min
+     - 32 min
+     - 1.72 GB
 
 The RTL run of the same job is row top-red-rotsum with ``+ROTSUM_JOBS=1``
 added to its line. On commit 25b80d9 it passed with the same record,
 581,756 cycles at 1,165,917 ns, in 67 s of wall time and 50 s of CPU time. It
-gave the same record on commits ad250c0, 56967b8, 7202818 and 6b9973c,
+gave the same record on commits f2f7682 (the current RTL, 32 s of CPU
+time), ad250c0, 56967b8, 7202818 and 6b9973c,
 so neither the wider workspace limb indices, the streamed placement, the
 expander's new address registers nor the MUL job move this job. The earlier
 runs at commits 9429f6b and b4464fc recorded 580,797 cycles, the count that
