@@ -60,20 +60,19 @@ Targets
        entry, gives 496 bank-cycles out of 41.9 million awake).
    * - Accuracy
      - 2^-20 mean, 2^-16 maximum
-     - Met by ``make accuracy`` at commit ebce36b, whose RTL is the
+     - Met by ``make accuracy`` at commit f2f7682, whose RTL is the
        current one: 2^-24.17 mean and 2^-21.72 maximum against NumPy, in a
        run of 45,008,826 cycles (the same as in release 1.0) with read data
-       on 48.4% of them, which took 38 minutes of wall time in the
-       simulator.
+       on 48.4% of them, which took 68 minutes of wall time in the
+       simulator on the loaded build machine.
    * - Streamed rotation sum at N = 2^16 on 32 limbs, read data valid
      - at least 80% (an aim of the microarchitecture document, not a
        requirement)
-     - Met: 90.1% in ``make stream-rotsum`` at commit 0b0e4d6, whose RTL is
+     - Met: 90.1% in ``make stream-rotsum`` at commit f2f7682, whose RTL is
        the current one (19,409,516 cycles, the same as at commits 049a273
        and 9442b97, NTT enable
        off 81.1%, converter off 81.3%, no bank awake without live data
-       for more than 16 cycles, the probe's grace at that commit). At
-       commit ebce36b, with the same RTL, the
+       past sleep entry). On the same commit the
        layer with one keyed call read on 82.2% of its 23,390,929
        cycles (``make stream-conv``) and the layer with a keyed call of every
        kind on 80.5% of its 49,661,961 cycles (``make stream-layer``), the
@@ -183,8 +182,9 @@ Weaknesses
   ``make stream-conv``, ``make stream-layer``) of half an hour to an hour of
   CPU time each. All three passed bit-exact on commit 049a273, in 19.4 M,
   23.4 M and 49.7 M cycles, and all three again, in the same cycles, on
-  commits 0b0e4d6 and ebce36b, whose RTL is the current one. The MUL at N = 2^16 on 32 limbs (``make
-  stream-mul``, 11.7 M cycles) also runs only outside CI. In CI the full build streams one call at 2^16 on
+  commit f2f7682, whose RTL is the current one. The MUL at N = 2^16 on 32
+  limbs (``make stream-mul``, 11.7 M cycles, bit-exact on the same commit)
+  also runs only outside CI. In CI the full build streams one call at 2^16 on
   3 limbs (top-stream_2p16), and the reduced build streams at 2^12 on up to
   32 limbs. The Verilator run of top-red-all_limbs is in ``make
   test-release`` only, because its streamed 32-limb rotation sum takes too

@@ -496,10 +496,12 @@
     job_reads--;
     note("test_stop_pairs", $sformatf("job 0 makes %0d reads after its ring fetch", job_reads));
 
-    for (int round = 0; round <= 13; round++) begin
+    // The offset moves in steps of up to three cycles with the slow range alone, so the
+    // doorbell's delay also takes one of three values in each round
+    for (int round = 0; round <= 25; round++) begin
       if (round == 0) slow = 2000;
       else slow = 2000 + (int'(reference[record_response].cycle) - int'(reference[fetch_data].cycle)) +
-          (round - 5);
+          (round / 3 - 4);
       mem.clear_slow_ranges();
       mem.clear_error_ranges();
       mem.add_slow_range(RingBase + 64, 128, slow);
@@ -515,7 +517,7 @@
         index = 0;
         foreach (port_events[i]) if (port_events[i].kind == PortAr) index++;
       end
-      cycles(2);
+      cycles(round == 0 ? 2 : 2 + round % 3);
       doorbell();
       if (round == 0) begin
         // Reference: the fetch succeeds and both jobs run
