@@ -1974,7 +1974,15 @@ which a 900 s wall-clock limit nearly cut off. The longest row is now
 CPU-seconds until then, and it was raised so that a slower or busier
 machine does not end that row.
 
-The last run before landing is that of commit f3d17c3, whose RTL and tests
+The register port's reset change was closed without a complete run on two
+cores. Its run of commit 7dc7f58 shared the machine with the closure's
+other long jobs, which were not pinned away from its two cores. ``make
+lint`` took 22 s, and ``make test`` 6,030 s of wall time and 11,974
+CPU-seconds for 196 rows from 46 builds, 2 of them known failures, with one
+failure (top-red-stop_pairs, whose sweep was then widened). The run stopped
+there. The known issues give what this leaves open.
+
+The last complete run before that is that of commit f3d17c3, whose RTL and tests
 are those of the final change. It passed in 62 minutes on a fresh clone with
 an empty home folder, pinned to two cores (``taskset -c 0,1``) while the
 accuracy layer, the long streamed runs, the layouts, the gate-level runs and
