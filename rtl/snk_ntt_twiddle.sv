@@ -446,14 +446,19 @@ module snk_ntt_twiddle
     end
   end
 
-  // Table operations in flight, so that a stopped micro-op leaves none behind
+  // Operations in flight in both multipliers, so that a stopped micro-op
+  // leaves none behind. The chain ring has gaps when fewer than eight chains
+  // run, so loop_valid alone can be low while values are still inside.
   logic [3:0] table_busy;
+  logic [3:0] chain_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       table_busy <= '0;
+      chain_busy <= '0;
     end else begin
       table_busy <= table_busy + 4'(op_fire) - 4'(table_valid);
+      chain_busy <= chain_busy + 4'(loop_in_valid) - 4'(loop_valid);
     end
   end
 
@@ -477,6 +482,6 @@ module snk_ntt_twiddle
   );
 
   assign idle = (prog_state == ProgIdle) && (inject_pass >= log_n) && (gen_pass >= log_n)
-      && !loop_valid && (base_fill == '0) && (table_busy == '0);
+      && (chain_busy == '0) && (base_fill == '0) && (table_busy == '0);
 
 endmodule
