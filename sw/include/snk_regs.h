@@ -38,6 +38,7 @@
 
 /* Reset values that differ from zero */
 #define SNK_RING_SIZE_RESET 16u
+#define SNK_STATUS_RESET 0x8u
 #define SNK_RING_SIZE_MIN 2u
 #define SNK_RING_SIZE_MAX 32768u
 
