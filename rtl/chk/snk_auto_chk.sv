@@ -25,7 +25,18 @@ module snk_auto_chk
     input logic                    spad_rsp_valid,
     input logic [LANES*CoeffW-1:0] spad_rsp_data,
 
-    input logic [$clog2(INFLIGHT+1)-1:0] inflight
+    input logic [$clog2(INFLIGHT+1)-1:0] inflight,
+
+    input logic                      s1_valid,
+    input logic                      s2_valid,
+    input logic                      s3_valid,
+    input logic                      s4_valid,
+    input logic [$clog2(INFLIGHT):0] write_ptr,
+    input logic [$clog2(INFLIGHT):0] issue_ptr,
+    input logic [$clog2(INFLIGHT):0] read_ptr,
+    input logic                      r1_valid,
+    input logic                      r2_valid,
+    input logic                      r3_valid
 );
 
   localparam int unsigned LaneW = $clog2(LANES);
@@ -84,6 +95,36 @@ module snk_auto_chk
 
   a_no_stray_response :
   assert property (@(posedge clk) disable iff (!rst_n) spad_rsp_valid |-> inflight != '0);
+
+  // Every value inside belongs to a request taken and not yet answered. The
+  // unit has no busy of its own and runs on the lanes' clock, which may stop
+  // once the lanes have no read open, so its stages and ring must add up to
+  // that count.
+  localparam int unsigned PtrW = $clog2(INFLIGHT);
+
+  int unsigned          held;
+  logic        [PtrW:0] ring_entries;
+  logic        [PtrW:0] ring_unissued;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= 0;
+    end else begin
+      held <= held + 32'(req_valid && req_ready) - 32'(rsp_valid);
+    end
+  end
+
+  assign ring_entries  = write_ptr - read_ptr;
+  assign ring_unissued = write_ptr - issue_ptr;
+
+  a_stages_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(inflight) == 32'(s1_valid) + 32'(s2_valid) + 32'(s3_valid) + 32'(s4_valid) +
+        32'(ring_entries) && ring_unissued <= ring_entries);
+
+  a_held_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    held == 32'(inflight) + 32'(r1_valid) + 32'(r2_valid) + 32'(r3_valid));
 
   // Element by element from the definition: destination j takes source j' with
   // 2 brev(j') + 1 = (2 brev(j) + 1) g mod 2N. Every lane of a destination row
@@ -186,5 +227,15 @@ bind snk_auto snk_auto_chk #(
     .spad_req_pair (spad_rd.req_pair),
     .spad_rsp_valid(spad_rd.rsp_valid),
     .spad_rsp_data (spad_rd.rsp_data),
-    .inflight      (inflight)
+    .inflight      (inflight),
+    .s1_valid      (s1_valid),
+    .s2_valid      (s2_valid),
+    .s3_valid      (s3_valid),
+    .s4_valid      (s4_valid),
+    .write_ptr     (write_ptr),
+    .issue_ptr     (issue_ptr),
+    .read_ptr      (read_ptr),
+    .r1_valid      (r1_valid),
+    .r2_valid      (r2_valid),
+    .r3_valid      (r3_valid)
 );

@@ -33,7 +33,11 @@ module snk_bconv_chk
     input logic                            read_push,
     input logic                            read_full,
     input logic [$clog2(READ_DEPTH+1)-1:0] reads_outstanding,
-    input logic                            product_valid
+    input logic                            product_valid,
+    input logic                            source_rsp,
+    input logic                            sum_valid,
+    input logic                            sum_first,
+    input logic                            sum_last
 );
 
   issue_t open_ops[$];
@@ -101,6 +105,43 @@ module snk_bconv_chk
   a_idle_stays :
   assert property (@(posedge clk) disable iff (!rst_n)
     !busy && !(uop_valid && uop_ready) |=> !busy);
+
+  // Values inside the read path, the multiply pipeline, the accumulator and
+  // the output queue, counted where they enter and leave. A row's partial sum is
+  // held from its first source to its last. The clock may stop once busy
+  // falls, so a value still inside then would come out in the next micro-op.
+  int unsigned reads_open;
+  int unsigned sources_open;
+  int unsigned sums_open;
+  int unsigned queued_rows;
+  int unsigned open_count;
+  logic        pipelines_empty;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reads_open   <= 0;
+      sources_open <= 0;
+      sums_open    <= 0;
+      queued_rows  <= 0;
+      open_count   <= 0;
+    end else begin
+      reads_open <= reads_open + 32'(rd_req_valid && rd_req_ready) - 32'(rd_rsp_valid);
+      sources_open <= sources_open + 32'(source_rsp) - 32'(sum_valid);
+      sums_open <= sums_open + 32'(sum_valid && sum_first) - 32'(sum_valid && sum_last);
+      queued_rows <= queued_rows + 32'(out_push) - 32'(wr_req_valid && wr_req_ready);
+      open_count <= open_count + 32'(uop_valid && uop_ready) - 32'(retire_valid && open_count != 0);
+    end
+  end
+
+  assign pipelines_empty = (reads_open == 0) && (sources_open == 0) && (sums_open == 0) &&
+      !out_push && (queued_rows == 0);
+
+  a_idle_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) !busy |-> pipelines_empty);
+
+  a_retire_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retire_valid && open_count == 1 |-> pipelines_empty);
 
   // Retire once and in issue order. The retire pulse comes a cycle after the last
   // write, so it is taken first, and every write then belongs to the oldest open
@@ -173,5 +214,9 @@ bind snk_bconv snk_bconv_chk #(
     .read_push        (u_read_queue.push),
     .read_full        (u_read_queue.full),
     .reads_outstanding(reads_outstanding),
-    .product_valid    (product_valid)
+    .product_valid    (product_valid),
+    .source_rsp       (source_rsp),
+    .sum_valid        (y1_valid),
+    .sum_first        (y1_first),
+    .sum_last         (y1_last)
 );

@@ -34,7 +34,8 @@ module snk_lanes_chk
     input logic                            read_push,
     input logic                            read_full,
     input logic [$clog2(READ_DEPTH+1)-1:0] reads_outstanding,
-    input logic                            launch_valid
+    input logic                            launch_valid,
+    input logic                            result_valid
 );
 
   // Micro-ops issued and not yet retired, oldest first
@@ -191,6 +192,36 @@ module snk_lanes_chk
   a_busy_while_open :
   assert property (@(posedge clk) disable iff (!rst_n) open_count != '0 |-> busy);
 
+  // Values inside the read path, the datapath and the output queue, counted where
+  // they enter and leave. The clock may stop once busy falls, so a value still
+  // inside then would come out in the next micro-op or job.
+  int unsigned reads_open;
+  int unsigned datapath_rows;
+  int unsigned queued_rows;
+  logic        pipelines_empty;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reads_open    <= 0;
+      datapath_rows <= 0;
+      queued_rows   <= 0;
+    end else begin
+      reads_open <= reads_open + 32'(rd_req_valid && rd_req_ready) - 32'(rd_rsp_valid);
+      datapath_rows <= datapath_rows + 32'(launch_valid) - 32'(result_valid);
+      queued_rows <= queued_rows + 32'(result_valid) - 32'(wr_req_valid && wr_req_ready);
+    end
+  end
+
+  assign pipelines_empty = (reads_open == 0) && !launch_valid && (datapath_rows == 0) &&
+      (queued_rows == 0);
+
+  a_idle_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) !busy |-> pipelines_empty);
+
+  a_retire_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retire_valid && open_count == 1 |-> pipelines_empty);
+
 endmodule
 
 bind snk_lanes snk_lanes_chk #(
@@ -222,5 +253,6 @@ bind snk_lanes snk_lanes_chk #(
     .read_push        (u_ctrl.u_read_queue.push),
     .read_full        (u_ctrl.u_read_queue.full),
     .reads_outstanding(u_ctrl.reads_outstanding),
-    .launch_valid     (launch_valid)
+    .launch_valid     (launch_valid),
+    .result_valid     (result_valid)
 );

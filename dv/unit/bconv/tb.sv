@@ -60,10 +60,32 @@ module tb;
   snk_spad_rd_if #(.LANES(LANES)) spad_rd ();
   snk_spad_wr_if #(.LANES(LANES)) spad_wr ();
 
+  // The unit clock is gated as the power controller gates it: on in reset,
+  // while a micro-op is offered or the unit is busy, and for one cycle after
+  logic        unit_clk;
+  logic        clock_enable;
+  logic        enable_hold;
+  int unsigned gated_cycles;
+  int unsigned flushes_met;
+
+  assign clock_enable = !rst_n || uop.valid || uop.busy || enable_hold;
+
+  always @(posedge clk) begin
+    enable_hold <= !rst_n || uop.valid || uop.busy;
+    if (!clock_enable) gated_cycles <= gated_cycles + 1;
+  end
+
+  snk_clk_gate u_clock_gate (
+      .clk      (clk),
+      .enable   (clock_enable),
+      .test_en  (1'b0),
+      .gated_clk(unit_clk)
+  );
+
   snk_bconv #(
       .LANES(LANES)
   ) u_bconv (
-      .clk    (clk),
+      .clk    (unit_clk),
       .rst_n  (rst_n),
       .uop    (uop),
       .spad_rd(spad_rd),
@@ -635,6 +657,58 @@ module tb;
     end
   endtask
 
+  // A stopping job raises flush after raise_after cycles of a conversion,
+  // while the next one is already offered, so it can meet the table loads, the
+  // source reads or the last rows draining. The unit must take the offered one
+  // too and retire each once, and the flush holds until the unit is quiet, as
+  // the dispatcher holds it. The clock then stops, and a conversion of the
+  // next job must come out bit-exact.
+  task automatic run_flush(input int unsigned raise_after);
+    case_t       running;
+    case_t       offered;
+    case_t       next_item;
+    case_t       items                     [$];
+    int unsigned waited = 0;
+    int unsigned gated_before;
+    bit          t_low = $urandom_range(1);
+    prepare(running, 0, $urandom_range(6, 1), t_low ? low_primes[0] : high_primes[0], t_low,
+            RateLogN, 1'b1);
+    prepare(offered, 1, $urandom_range(6, 1), t_low ? high_primes[1] : low_primes[1], !t_low,
+            MinLogN, 1'b0);
+    retired.delete();
+    send(running.issue);
+    fork
+      send(offered.issue, 1'b1);
+      begin
+        repeat (raise_after) @(posedge clk);
+        @(negedge clk);
+        uop.flush = 1'b1;
+        if (uop.busy) flushes_met++;
+      end
+    join
+    while ((retired.size() < 2 || uop.busy) && waited < Timeout) begin
+      @(negedge clk);
+      waited++;
+    end
+    uop.flush = 1'b0;
+    if (retired.size() != 2 || retired[0] != running.issue.tag ||
+        retired[1] != offered.issue.tag) begin
+      $error("bconv flush: %0d retires across the flush, expected tags %0d and %0d",
+             retired.size(), running.issue.tag, offered.issue.tag);
+      errors++;
+    end
+    gated_before = gated_cycles;
+    repeat (16) @(posedge clk);
+    if (gated_cycles - gated_before < 8) begin
+      $error("bconv flush: clock not stopped after the flush");
+      errors++;
+    end
+    prepare(next_item, 2, $urandom_range(6, 1), t_low ? low_primes[2] : high_primes[2], t_low,
+            RateLogN, 1'b1);
+    items.push_back(next_item);
+    run_batch(items, "after flush");
+  endtask
+
   initial begin
     int unsigned seed;
     errors = 0;
@@ -647,6 +721,8 @@ module tb;
     uop.valid = 1'b0;
     uop.issue = '0;
     uop.flush = 1'b0;
+    gated_cycles = 0;
+    flushes_met = 0;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
     for (int unsigned i = 0; i < NumPrimes; i++) begin
@@ -756,6 +832,11 @@ module tb;
     u_spad.min_latency  = 2;
     u_spad.max_latency  = 12;
 
+    // Flush in mid-conversion, from its table loads to its last writes
+    for (int unsigned round = 0; round < 8; round++) begin
+      run_flush($urandom_range(6 * MaxRows + TableRows + 40, 1));
+    end
+
     // Reset in mid-traffic, then a micro-op in the first cycle after it
     begin
       case_t item;
@@ -781,9 +862,10 @@ module tb;
     end
 
     $display(
-        "bconv: %0d rows checked, %0d centred negatives, %0d accumulating micro-ops, %0d errors",
-        checked_rows, negatives, accumulated_steps, errors);
-    if (errors == 0 && checked_rows > 0 && negatives > 0 && accumulated_steps > 0) begin
+        "bconv: %0d rows checked, %0d centred negatives, %0d accumulating micro-ops, %0d flushes met a busy unit, %0d errors",
+        checked_rows, negatives, accumulated_steps, flushes_met, errors);
+    if (errors == 0 && checked_rows > 0 && negatives > 0 && accumulated_steps > 0 &&
+        flushes_met > 0) begin
       $display("TEST PASSED");
     end else $display("TEST FAILED");
     $finish;

@@ -64,10 +64,32 @@ module tb;
   snk_spad_rd_if #(.LANES(LANES)) spad_rd ();
   snk_spad_wr_if #(.LANES(LANES)) spad_wr ();
 
+  // The unit clock is gated as the power controller gates it: on in reset,
+  // while a micro-op is offered or the unit is busy, and for one cycle after
+  logic        unit_clk;
+  logic        clock_enable;
+  logic        enable_hold;
+  int unsigned gated_cycles;
+  int unsigned flushes_met;
+
+  assign clock_enable = !rst_n || uop.valid || uop.busy || enable_hold;
+
+  always @(posedge clk) begin
+    enable_hold <= !rst_n || uop.valid || uop.busy;
+    if (!clock_enable) gated_cycles <= gated_cycles + 1;
+  end
+
+  snk_clk_gate u_clock_gate (
+      .clk      (clk),
+      .enable   (clock_enable),
+      .test_en  (1'b0),
+      .gated_clk(unit_clk)
+  );
+
   snk_lanes #(
       .LANES(LANES)
   ) u_lanes (
-      .clk    (clk),
+      .clk    (unit_clk),
       .rst_n  (rst_n),
       .uop    (uop),
       .rd     (auto_rd),
@@ -78,7 +100,7 @@ module tb;
       .LANES    (LANES),
       .MAX_LOG_N(MAX_LOG_N)
   ) u_auto (
-      .clk     (clk),
+      .clk     (unit_clk),
       .rst_n   (rst_n),
       .lanes_rd(auto_rd),
       .spad_rd (spad_rd)
@@ -619,6 +641,73 @@ module tb;
     end
   endtask
 
+  // A stopping job raises flush after raise_after cycles of a micro-op, while
+  // the next one is already offered. The unit must take that one too and
+  // retire each once, and the flush holds until the unit is quiet, as the
+  // dispatcher holds it. The clock then stops, and a micro-op of the next job
+  // must come out bit-exact.
+  task automatic flush_pair(input issue_t running, input issue_t offered,
+                            input int unsigned raise_after, input string name);
+    int unsigned waited = 0;
+    int unsigned gated_before;
+    retired.delete();
+    send(running);
+    fork
+      send(offered, 1'b1);
+      begin
+        repeat (raise_after) @(posedge clk);
+        @(negedge clk);
+        uop.flush = 1'b1;
+        if (uop.busy) flushes_met++;
+      end
+    join
+    while ((retired.size() < 2 || uop.busy) && waited < Timeout) begin
+      @(negedge clk);
+      waited++;
+    end
+    uop.flush = 1'b0;
+    if (retired.size() != 2 || retired[0] != running.tag || retired[1] != offered.tag) begin
+      $error("lanes %s: %0d retires across the flush, expected tags %0d and %0d", name,
+             retired.size(), running.tag, offered.tag);
+      errors++;
+    end
+    gated_before = gated_cycles;
+    repeat (16) @(posedge clk);
+    if (gated_cycles - gated_before < 8) begin
+      $error("lanes %s: clock not stopped after the flush", name);
+      errors++;
+    end
+  endtask
+
+  task automatic run_flush(input int unsigned raise_after);
+    case_t running;
+    case_t offered;
+    case_t next_items[$];
+    case_t next_item;
+    prepare(running, 0, lane_op_e'($urandom_range(9)), LARGE_LOG_N, galois_pick(
+            LARGE_LOG_N, $urandom_range(7)), 1'b0, 1'b1);
+    prepare(offered, 1, lane_op_e'($urandom_range(9)), MinLogN, galois_pick(
+            MinLogN, $urandom_range(7)), 1'b0, 1'b0);
+    flush_pair(running.issue, offered.issue, raise_after, "flush");
+    prepare(next_item, 2, lane_op_e'($urandom_range(9)), LARGE_LOG_N, galois_pick(
+            LARGE_LOG_N, $urandom_range(7)), 1'b0, 1'b1);
+    next_items.push_back(next_item);
+    run_batch(next_items, "after flush");
+  endtask
+
+  // The same with a LOP_TENSOR1 running, so that the flush can meet its first
+  // pass, the wait for that pass's writes or its second pass
+  task automatic run_flush_tensor(input int unsigned raise_after);
+    issue_t next_issues[$];
+    tensor_fill(0);
+    tensor_fill(1);
+    flush_pair(tensor_issue(LOP_TENSOR1, LARGE_LOG_N, 0, 0, MaxRows, 1'b0, 1'b0), tensor_issue(
+               LOP_TENSOR0, MinLogN, 1, 0, 1 << (MinLogN - LaneW), 1'b0, 1'b0), raise_after,
+               "tensor flush");
+    next_issues.push_back(tensor_issue(LOP_TENSOR1, LARGE_LOG_N, 1, 0, MaxRows, 1'b0, 1'b0));
+    run_model(next_issues, "tensor after flush");
+  endtask
+
   initial begin
     int unsigned seed;
     errors = 0;
@@ -629,6 +718,8 @@ module tb;
     uop.valid = 1'b0;
     uop.issue = '0;
     uop.flush = 1'b0;
+    gated_cycles = 0;
+    flushes_met = 0;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
     prime = ref_prime(int'(seed % 4), int'(seed % 2));
@@ -777,6 +868,12 @@ module tb;
     u_spad.rd_stall_pct = 25;
     u_spad.wr_stall_pct = 25;
 
+    // Flush in mid-micro-op, from its first reads to its last writes
+    for (int unsigned round = 0; round < 6; round++) begin
+      run_flush($urandom_range(MaxRows * 3, 1));
+      run_flush_tensor($urandom_range(MaxRows * 5 + TripCycles, 1));
+    end
+
     // Reset in mid-traffic, then a micro-op in the first cycle after it
     begin
       case_t item;
@@ -839,8 +936,9 @@ module tb;
       model_check("tensor after reset");
     end
 
-    $display("lanes: %0d rows checked, %0d errors", checked_rows, errors);
-    if (errors == 0 && checked_rows > 0) $display("TEST PASSED");
+    $display("lanes: %0d rows checked, %0d flushes met a busy unit, %0d errors", checked_rows,
+             flushes_met, errors);
+    if (errors == 0 && checked_rows > 0 && flushes_met > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
   end
