@@ -55,7 +55,21 @@ module snk_dma_chk
     input logic                                  drain,
     input logic                                  burst_open,
     input logic [ $clog2(MaxReadBursts + 1)-1:0] read_bursts,
-    input logic [$clog2(MaxWriteBursts + 1)-1:0] write_bursts
+    input logic [$clog2(MaxWriteBursts + 1)-1:0] write_bursts,
+
+    input logic                             load_taken,
+    input logic                             load_retire,
+    input logic                             load_busy,
+    input logic [$clog2(MaxBurstBeats)-1:0] load_burst_len,
+    input logic                             unpack_empty,
+    input logic                             store_taken,
+    input logic                             store_retire,
+    input logic                             store_busy,
+    input logic                             spad_rd_rsp_valid,
+    input logic                             pack_fill_empty,
+    input logic                             pack_rows_empty,
+    input logic                             pack_beat_valid,
+    input logic                             store_beats_empty
 );
 
   default clocking cb @(posedge clk);
@@ -316,6 +330,67 @@ module snk_dma_chk
   a_orphan_beats_empty :
   assert property (disable iff (!rst_n) orphan_beats && m_axi_wvalid |-> m_axi_wstrb == '0);
 
+  // Load pipeline contents. Beats owed count every beat of an issued load
+  // burst until the load side pops it, discarded ones included.
+  logic [ 3:0] loads_held;
+  logic [15:0] load_beats_owed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loads_held      <= '0;
+      load_beats_owed <= '0;
+    end else begin
+      loads_held <= loads_held + 4'(load_taken) - 4'(load_retire);
+      load_beats_owed <= load_beats_owed
+          + ((rd_issue && rd_pick == 2'd2) ? 16'(load_burst_len) + 16'd1 : 16'd0)
+          - 16'(load_beat_valid && load_beat_ready);
+    end
+  end
+
+  a_load_beat_owed :
+  assert property (disable iff (!rst_n) load_beat_valid |-> load_beats_owed != '0);
+
+  // Once the load side may stop its clock, or holds no micro-op, nothing of
+  // an earlier load may be left to surface in a later one
+  a_load_idle_empty :
+  assert property (disable iff (!rst_n) !load_busy || loads_held == '0 |->
+                   load_beats_owed == '0 && unpack_empty && !spad_wr_valid);
+
+  // Store pipeline contents: scratchpad reads not yet answered, rows and bits
+  // in the pack gearbox, and packed beats waiting for their burst
+  logic [3:0] stores_held;
+  logic [7:0] spad_reads_owed;
+  logic       pack_empty;
+
+  assign pack_empty = pack_fill_empty && pack_rows_empty && !pack_beat_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stores_held     <= '0;
+      spad_reads_owed <= '0;
+    end else begin
+      stores_held <= stores_held + 4'(store_taken) - 4'(store_retire);
+      spad_reads_owed <= spad_reads_owed + 8'(spad_rd_valid && spad_rd_ready)
+          - 8'(spad_rd_rsp_valid);
+    end
+  end
+
+  a_spad_rsp_owed :
+  assert property (disable iff (!rst_n) spad_rd_rsp_valid |-> spad_reads_owed != '0);
+
+  a_store_burst_held :
+  assert property (disable iff (!rst_n) wr_start_store |-> stores_held != '0);
+
+  a_store_idle_empty :
+  assert property (disable iff (!rst_n) !store_busy |->
+                   spad_reads_owed == '0 && !spad_rd_valid && pack_empty);
+
+  // The flush drops the beat buffer in the cycle the store side goes quiet,
+  // so the buffer is checked once the last retire has been seen
+  a_store_none_held_empty :
+  assert property (disable iff (!rst_n) stores_held == '0 |->
+                   spad_reads_owed == '0 && !spad_rd_valid && pack_empty && store_beats_empty);
+
   // Cover points of the test plan
   c_reads_all_outstanding :
   cover property (disable iff (!rst_n) 32'(read_bursts) == MaxReadBursts);
@@ -335,53 +410,66 @@ module snk_dma_chk
 endmodule
 
 bind snk_dma snk_dma_chk u_dma_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .m_axi_awvalid  (m_axi_awvalid),
-    .m_axi_awready  (m_axi_awready),
-    .m_axi_awaddr   (m_axi_awaddr),
-    .m_axi_awlen    (m_axi_awlen),
-    .m_axi_wvalid   (m_axi_wvalid),
-    .m_axi_wready   (m_axi_wready),
-    .m_axi_wdata    (m_axi_wdata),
-    .m_axi_wstrb    (m_axi_wstrb),
-    .m_axi_wlast    (m_axi_wlast),
-    .m_axi_bready   (m_axi_bready),
-    .m_axi_arvalid  (m_axi_arvalid),
-    .m_axi_arready  (m_axi_arready),
-    .m_axi_araddr   (m_axi_araddr),
-    .m_axi_arlen    (m_axi_arlen),
-    .m_axi_rready   (m_axi_rready),
-    .m_axi_rvalid   (m_axi_rvalid),
-    .m_axi_rlast    (m_axi_rlast),
-    .m_axi_bvalid   (m_axi_bvalid),
-    .rd_ar_pending  (u_rd.ar_pending),
-    .rd_rready_q    (u_rd.rready_q),
-    .rd_beats_held  (u_rd.beat_count),
-    .wr_aw_pending  (u_wr.burst_aw_pending),
-    .wr_burst_addr  (u_wr.burst_addr),
-    .wr_valid_q     (u_wr.w_valid_q),
-    .wr_data_q      (u_wr.w_data_q),
-    .wr_strb_q      (u_wr.w_strb_q),
-    .wr_last_q      (u_wr.w_last_q),
-    .rd_issue       (u_rd.issue),
-    .rd_pick        (u_rd.pick),
-    .ctrl_rsp_valid (ctrl_rsp_valid),
-    .ctrl_rsp_ready (ctrl_rsp_ready),
-    .load_beat_valid(load_beat_valid),
-    .load_beat_ready(load_beat_ready),
-    .wr_start_store (u_wr.start_store),
-    .wr_start_rec   (u_wr.start_rec),
-    .rec_rsp_valid  (rec_wr.rsp_valid),
-    .store_rsp_valid(store_rsp_valid),
-    .spad_wr_valid  (spad_wr.req_valid),
-    .spad_wr_ready  (spad_wr.req_ready),
-    .spad_wr_row    (spad_wr.req_row),
-    .spad_rd_valid  (spad_rd.req_valid),
-    .spad_rd_ready  (spad_rd.req_ready),
-    .spad_rd_row    (spad_rd.req_row),
-    .drain          (drain),
-    .burst_open     (burst_open),
-    .read_bursts    (read_bursts),
-    .write_bursts   (write_bursts)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .m_axi_awvalid    (m_axi_awvalid),
+    .m_axi_awready    (m_axi_awready),
+    .m_axi_awaddr     (m_axi_awaddr),
+    .m_axi_awlen      (m_axi_awlen),
+    .m_axi_wvalid     (m_axi_wvalid),
+    .m_axi_wready     (m_axi_wready),
+    .m_axi_wdata      (m_axi_wdata),
+    .m_axi_wstrb      (m_axi_wstrb),
+    .m_axi_wlast      (m_axi_wlast),
+    .m_axi_bready     (m_axi_bready),
+    .m_axi_arvalid    (m_axi_arvalid),
+    .m_axi_arready    (m_axi_arready),
+    .m_axi_araddr     (m_axi_araddr),
+    .m_axi_arlen      (m_axi_arlen),
+    .m_axi_rready     (m_axi_rready),
+    .m_axi_rvalid     (m_axi_rvalid),
+    .m_axi_rlast      (m_axi_rlast),
+    .m_axi_bvalid     (m_axi_bvalid),
+    .rd_ar_pending    (u_rd.ar_pending),
+    .rd_rready_q      (u_rd.rready_q),
+    .rd_beats_held    (u_rd.beat_count),
+    .wr_aw_pending    (u_wr.burst_aw_pending),
+    .wr_burst_addr    (u_wr.burst_addr),
+    .wr_valid_q       (u_wr.w_valid_q),
+    .wr_data_q        (u_wr.w_data_q),
+    .wr_strb_q        (u_wr.w_strb_q),
+    .wr_last_q        (u_wr.w_last_q),
+    .rd_issue         (u_rd.issue),
+    .rd_pick          (u_rd.pick),
+    .ctrl_rsp_valid   (ctrl_rsp_valid),
+    .ctrl_rsp_ready   (ctrl_rsp_ready),
+    .load_beat_valid  (load_beat_valid),
+    .load_beat_ready  (load_beat_ready),
+    .wr_start_store   (u_wr.start_store),
+    .wr_start_rec     (u_wr.start_rec),
+    .rec_rsp_valid    (rec_wr.rsp_valid),
+    .store_rsp_valid  (store_rsp_valid),
+    .spad_wr_valid    (spad_wr.req_valid),
+    .spad_wr_ready    (spad_wr.req_ready),
+    .spad_wr_row      (spad_wr.req_row),
+    .spad_rd_valid    (spad_rd.req_valid),
+    .spad_rd_ready    (spad_rd.req_ready),
+    .spad_rd_row      (spad_rd.req_row),
+    .drain            (drain),
+    .burst_open       (burst_open),
+    .read_bursts      (read_bursts),
+    .write_bursts     (write_bursts),
+    .load_taken       (load_uop.valid && load_uop.ready),
+    .load_retire      (load_uop.retire_valid),
+    .load_busy        (load_uop.busy),
+    .load_burst_len   (load_burst_len),
+    .unpack_empty     (u_unpack.fill == '0),
+    .store_taken      (store_uop.valid && store_uop.ready),
+    .store_retire     (store_uop.retire_valid),
+    .store_busy       (store_uop.busy),
+    .spad_rd_rsp_valid(spad_rd.rsp_valid),
+    .pack_fill_empty  (u_pack.fill == '0),
+    .pack_rows_empty  (u_pack.row_empty),
+    .pack_beat_valid  (u_pack.beat_valid),
+    .store_beats_empty(u_wr.buf_count == '0)
 );

@@ -753,6 +753,128 @@ module tb_dma;
   localparam int unsigned MinRows = 128 / LANES;
   localparam int unsigned LimbBytes = 4096 * 36 / 8;
 
+  // Nothing may move on the mover's ports once a flush has ended and before
+  // the next job starts
+  bit quiet_window = 1'b0;
+
+  always @(posedge clk) begin
+    if (quiet_window && rst_n) begin
+      if (spad_wr.req_valid) fail("scratchpad write after the flush ended");
+      if (spad_rd.req_valid) fail("scratchpad read after the flush ended");
+      if (arvalid || awvalid || wvalid) fail("memory request after the flush ended");
+      if (load_uop.retire_valid || store_uop.retire_valid) fail("retire after the flush ended");
+      if (load_uop.busy || store_uop.busy) fail("mover busy after the flush ended");
+    end
+  end
+
+  // The sequencer drops every micro-op it has not issued. One offered in the
+  // issue slot counts as issued and stays.
+  task automatic drop_unissued();
+    int unsigned keep_load = load_uop.valid ? 1 : 0;
+    int unsigned keep_store = store_uop.valid ? 1 : 0;
+    while (load_q.size() > keep_load) begin
+      void'(load_q.pop_back());
+      void'(load_exp_tag.pop_back());
+      void'(load_exp_err.pop_back());
+      void'(load_exp_any.pop_back());
+    end
+    while (store_q.size() > keep_store) begin
+      void'(store_q.pop_back());
+      void'(store_exp_tag.pop_back());
+      void'(store_exp_err.pop_back());
+      void'(store_exp_any.pop_back());
+    end
+  endtask
+
+  // One stop per trial at a different point of mixed traffic, held until both
+  // busy flags fall, then a clean load and store over the same rows and
+  // addresses. Whatever a flushed micro-op left inside the mover would land
+  // in those rows or beats.
+  task automatic flush_sweep(int unsigned trials);
+    int unsigned stop_reads = 0;
+    int unsigned stop_unpack = 0;
+    int unsigned stop_spad_reads = 0;
+    int unsigned stop_pack = 0;
+    int unsigned stop_buffered = 0;
+    int unsigned stop_writes = 0;
+    for (int unsigned trial = 0; trial < trials; trial++) begin
+      int unsigned row_base = 13000 + 2000 * (trial % 3);
+      longint addr_base = 64'hC0_0000 + 64'(trial) * 64'h2_0000;
+      int unsigned loads = 1 + $urandom % 3;
+      int unsigned stores = 1 + $urandom % 3;
+      int unsigned held = 0;
+      int unsigned rows;
+
+      if (trial % 3 == 0) all_ready();
+      else random_ready();
+      rd_latency = 1 + $urandom % 150;
+      wr_latency = 1 + $urandom % 150;
+
+      for (int unsigned i = 0; i < loads; i++) begin
+        queue_load(row_base + 200 * i, MinRows * ($urandom % 2), MinRows * (1 + $urandom % 8),
+                   (trial % 5 == 4 && i == 0) ? ErrBase : addr_base + 64'h8000 * i, 1);
+      end
+      for (int unsigned i = 0; i < stores; i++) begin
+        queue_store(row_base + 1000 + 200 * i, MinRows * ($urandom % 2),
+                    MinRows * (1 + $urandom % 8),
+                    (trial % 5 == 2 && i == 0) ? ErrBase + 64 * 9
+                    : addr_base + 64'h1_0000 + 64'h8000 * i + 64 * ($urandom % 64),
+                    1);
+      end
+      if (trial % 2 == 1) queue_record(64'hF0_0000 + 64 * trial);
+      if (trial % 4 == 1) queue_ring(addr_base + 64 * ($urandom % 64), 1 + $urandom % 20);
+
+      // Stop
+      repeat ((trial * 37) % 700) @(posedge clk);
+      @(negedge clk);
+      load_uop.flush  = 1'b1;
+      store_uop.flush = 1'b1;
+      drop_unissued();
+      if (dut.load_bursts != 0) stop_reads++;
+      if (dut.u_unpack.fill != 0 || spad_wr.req_valid) stop_unpack++;
+      if (dut.u_pack.reads_out != 0 || spad_rd.req_valid) stop_spad_reads++;
+      if (dut.u_pack.fill != 0 || dut.u_pack.row_wr_ptr != dut.u_pack.row_rd_ptr) stop_pack++;
+      if (dut.u_wr.buf_count != 0) stop_buffered++;
+      if (dut.write_bursts != 0) stop_writes++;
+
+      // Busy is read where the dispatcher reads it, and flush falls one cycle
+      // after the cycle in which both flags are low
+      do begin
+        @(negedge clk);
+        held++;
+      end while ((load_uop.busy || store_uop.busy) && held < 20000);
+      if (held >= 20000) fail($sformatf("trial %0d: mover stayed busy under the flush", trial));
+      repeat (1 + $urandom % 3) @(negedge clk);
+      load_uop.flush  = 1'b0;
+      store_uop.flush = 1'b0;
+      if (load_q.size() != 0 || store_q.size() != 0)
+        fail($sformatf("trial %0d: a micro-op offered at the flush was not taken", trial));
+      if (load_exp_tag.size() != 0 || store_exp_tag.size() != 0)
+        fail($sformatf("trial %0d: micro-ops not retired by the end of the flush", trial));
+
+      // Quiet until the next job, with the datapath clock stopped
+      wait_done();
+      if (reads_out != 0 || writes_out != 0)
+        fail($sformatf("trial %0d: transactions left after the flush", trial));
+      quiet_window = 1'b1;
+      repeat (40) @(posedge clk);
+      quiet_window = 1'b0;
+
+      // Clean job
+      rows = MinRows * (1 + $urandom % 4);
+      queue_load(row_base, 0, rows, addr_base);
+      queue_store(row_base + 1000, 0, rows, addr_base + 64'h1_0000);
+      wait_done();
+      check_data();
+    end
+    $display(
+        "flush sweep: %0d stops, with load bursts out %0d, unpacker holding %0d, scratchpad reads out %0d, pack holding %0d, beats buffered %0d, writes out %0d",
+        trials, stop_reads, stop_unpack, stop_spad_reads, stop_pack, stop_buffered, stop_writes);
+    if (stop_reads == 0 || stop_unpack == 0 || stop_spad_reads == 0 || stop_pack == 0 || stop_buffered == 0
+        || stop_writes == 0)
+      fail("flush sweep missed a pipeline");
+  endtask
+
   initial begin
     int unsigned start;
     int unsigned span;
@@ -1002,6 +1124,13 @@ module tb_dma;
       end
       if (!cut) fail("no reset landed inside a write burst");
     end
+    rd_latency = 20;
+    wr_latency = 10;
+
+    // Stops at many points of mixed traffic
+    dp_extra   = 1'b0;
+    flush_sweep(48);
+    all_ready();
     rd_latency = 20;
     wr_latency = 10;
 
