@@ -1271,7 +1271,10 @@ on during reset. A gated domain holds its state while its clock is off.
 A scratchpad bank sleeps while it holds no live data and no access to it is
 waiting. An access is waiting from the cycle its micro-op reaches the
 sequencer's dispatcher until its unit takes it, and the regions the micro-op
-names keep the bank live after that.
+names keep the bank live after that. A request that a scratchpad port has
+taken also counts as waiting until it is granted, from the cycle after the
+port takes it. This covers the rows that a unit had handed over before a stop,
+which wait for a waking bank after the flush has cleared every region.
 The sleep request (``bank_sleep`` of the power controller, which no port
 shows) is asserted in the third consecutive cycle with
 neither, and released in the cycle in which either returns, so a bank that is

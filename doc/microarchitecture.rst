@@ -188,7 +188,11 @@ bank footprint is the union of the banks of every producer since the region
 was last dead with the core drained, because the expander may put successive
 values of one region in different slots. A bank is live while any live
 region's footprint holds it, and wanted while a pending or issuing micro-op
-names it.
+names it. The scratchpad adds the banks named by a request in one of its port
+queues (``bank_queued``, a cycle late), because a unit retires once its port
+takes its last row. After a flush clears every region, such a row can still
+wait for a bank that is waking, and without this term the bank would go back
+to sleep and the row would block its port into the next job.
 
 Scratchpad
 ----------

@@ -1,10 +1,10 @@
 # Power controller: no gated domain with work or a busy unit, no sleeping bank
-# that is live or wanted, acceptance only when idle, and only the Q-channel
-# states and moves of the AMBA Low Power Interface (Q_CONTINUE included), and
-# an answer in Q_REQUEST, Q_EXIT and Q_CONTINUE within 3 cycles. Across a
-# reset, both outputs are low from its first cycle to the first cycle after it,
-# qaccept_n rises only if QREQn was high at the pin three cycles earlier, and
-# qdeny rises only from run.
+# that is live, wanted or queued, acceptance only when idle, and only the
+# Q-channel states and moves of the AMBA Low Power Interface (Q_CONTINUE
+# included), and an answer in Q_REQUEST, Q_EXIT and Q_CONTINUE within 3
+# cycles. Across a reset, both outputs are low from its first cycle to the
+# first cycle after it, qaccept_n rises only if QREQn was high at the pin
+# three cycles earlier, and qdeny rises only from run.
 # Unbounded (PDR) at 2 banks; the four domains are the real ones.
 # Checked against planted faults: QRun accepting without the engine_active
 # term fails the idle check, a synchronizer that resets high fails the exit

@@ -9,6 +9,7 @@ module pwr_fv
     input logic [NumGates-1:0] unit_busy,
     input logic [         1:0] bank_live,
     input logic [         1:0] bank_wanted,
+    input logic [         1:0] bank_queued,
     input logic [         1:0] bank_awake,
     input logic                cmd_active,
     input logic                mem_active,
@@ -37,6 +38,7 @@ module pwr_fv
   assign pwr.unit_busy   = unit_busy;
   assign pwr.bank_live   = bank_live;
   assign pwr.bank_wanted = bank_wanted;
+  assign pwr.bank_queued = bank_queued;
   assign pwr.bank_awake  = bank_awake;
   assign pwr.cmd_active  = cmd_active;
   assign pwr.mem_active  = mem_active;
@@ -95,7 +97,7 @@ module pwr_fv
   always_comb begin
     if (started && rst_n) begin
       assert (((unit_work | unit_busy) & ~pwr.clk_en) == '0);
-      assert ((pwr.bank_sleep & (bank_live | bank_wanted)) == '0);
+      assert ((pwr.bank_sleep & (bank_live | bank_wanted | bank_queued)) == '0);
     end
     if (started && !rst_n) begin
       assert (pwr.clk_en == '1);

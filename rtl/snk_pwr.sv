@@ -1,7 +1,7 @@
 // Power controller: clock enables of the four gated domains, bank sleep, and
 // the Q-channel to the SoC power manager. A domain's enable follows its work
 // and busy flags with one cycle of hold and is forced on in reset. A bank
-// sleeps after two idle cycles and wakes in the cycle it is wanted again.
+// sleeps after two idle cycles and wakes in the cycle it is needed again.
 // Quiescence is accepted only when nothing in the engine is active, and reset
 // leaves the Q-channel stopped until the synchronized QREQn is high.
 module snk_pwr
@@ -56,7 +56,7 @@ module snk_pwr
   logic [SleepDelay-1:0] idle_history[BANKS];
   logic [BANKS-1:0] bank_settled;
 
-  assign bank_idle = ~pwr.bank_live & ~pwr.bank_wanted;
+  assign bank_idle = ~pwr.bank_live & ~pwr.bank_wanted & ~pwr.bank_queued;
 
   always_ff @(posedge clk) begin
     for (int unsigned bank = 0; bank < BANKS; bank++) begin

@@ -175,6 +175,38 @@ module snk_spad
     end
   end
 
+  // Banks named by a request in a port queue. A unit counts a row as done once
+  // its port takes it, so after a flush has cleared every region such rows can
+  // still wait here for a waking bank. The power controller keeps these banks
+  // awake until the rows land. The mask is registered because it crosses the
+  // die to every bank's sleep input, and a request that meets a sleeping bank
+  // waits for the wake anyway.
+  logic [BANKS-1:0] queued_banks;
+  logic [BANKS-1:0] queued_banks_q;
+
+  always_comb begin
+    queued_banks = '0;
+    for (int p = 0; p < Ports; p++) begin
+      for (int e = 0; e < 2; e++) begin
+        for (int s = 0; s < 2; s++) begin
+          if (queue_valid[p][e]) begin
+            queued_banks[queue_target[p][e][s][TargetW-1:1]] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queued_banks_q <= '0;
+    end else begin
+      queued_banks_q <= queued_banks;
+    end
+  end
+
+  assign pwr.bank_queued = queued_banks_q;
+
   // Arbiter
   logic [BANKS-1:0] bank_ready;
 

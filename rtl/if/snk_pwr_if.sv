@@ -9,9 +9,11 @@ interface snk_pwr_if #(
   logic [NumGates-1:0] unit_busy;
   logic [NumGates-1:0] clk_en;
 
-  // Banks: live data, accesses waiting in the pending queues, sleep and state
+  // Banks: live data, accesses waiting in the pending queues and in the
+  // scratchpad's port queues, sleep and state
   logic [BANKS-1:0] bank_live;
   logic [BANKS-1:0] bank_wanted;
+  logic [BANKS-1:0] bank_queued;
   logic [BANKS-1:0] bank_sleep;
   logic [BANKS-1:0] bank_awake;
 
@@ -23,11 +25,11 @@ interface snk_pwr_if #(
   modport seq(output unit_work, output bank_live, output bank_wanted);
   modport cmd(output cmd_active, input quiescent);
   modport mover(output mem_active);
-  modport spad(input bank_sleep, output bank_awake);
+  modport spad(input bank_sleep, output bank_awake, output bank_queued);
   modport pwr(input unit_work, input unit_busy, output clk_en, input bank_live,
-              input bank_wanted, output bank_sleep, input bank_awake, input cmd_active,
-              input mem_active, output quiescent);
+              input bank_wanted, input bank_queued, output bank_sleep, input bank_awake,
+              input cmd_active, input mem_active, output quiescent);
   modport monitor(input unit_work, input unit_busy, input clk_en, input bank_live,
-                  input bank_wanted, input bank_sleep, input bank_awake, input cmd_active,
-                  input mem_active, input quiescent);
+                  input bank_wanted, input bank_queued, input bank_sleep, input bank_awake,
+                  input cmd_active, input mem_active, input quiescent);
 endinterface

@@ -79,7 +79,7 @@ module tb;
     logic [Banks-1:0] idle;
     cycle <= cycle + 1;
     active = pwr.unit_work | pwr.unit_busy;
-    idle   = ~pwr.bank_live & ~pwr.bank_wanted;
+    idle   = ~pwr.bank_live & ~pwr.bank_wanted & ~pwr.bank_queued;
 
     // Compare every output with the model once the first reset edge is seen
     if (reset_seen) begin
@@ -185,6 +185,11 @@ module tb;
     end
     if (($urandom % 100) < 10) begin
       pwr.bank_live <= Banks'($urandom) & Banks'($urandom);
+    end
+
+    // Scratchpad requests left in the port queues, as after a flush
+    if (($urandom % 100) < 10) begin
+      pwr.bank_queued <= Banks'($urandom) & Banks'($urandom) & Banks'($urandom);
     end
     pwr.bank_awake <= ~pwr.bank_sleep;
   end
@@ -323,6 +328,7 @@ module tb;
     pwr.mem_active = 1'b0;
     pwr.bank_live = '0;
     pwr.bank_wanted = '0;
+    pwr.bank_queued = '0;
     pwr.bank_awake = '1;
     repeat (10) @(posedge clk);
     rst_n <= 1'b1;
