@@ -11,6 +11,7 @@ module snk_pwr_chk
     input logic [NumGates-1:0] clk_en,
     input logic [   BANKS-1:0] bank_live,
     input logic [   BANKS-1:0] bank_wanted,
+    input logic [   BANKS-1:0] bank_queued,
     input logic [   BANKS-1:0] bank_sleep,
     input logic                cmd_active,
     input logic                mem_active,
@@ -31,9 +32,10 @@ module snk_pwr_chk
   a_enable_in_reset :
   assert property (@(posedge clk) !rst_n |-> &clk_en);
 
-  // Banks with live data or a waiting access stay awake
+  // Banks with live data, a waiting micro-op or a queued request stay awake
   a_no_sleep_when_needed :
-  assert property (@(posedge clk) disable iff (!rst_n) (bank_sleep & (bank_live | bank_wanted)) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (bank_sleep & (bank_live | bank_wanted | bank_queued)) == '0);
 
   a_awake_in_reset :
   assert property (@(posedge clk) !rst_n |-> bank_sleep == '0);
@@ -223,6 +225,7 @@ bind snk_pwr snk_pwr_chk #(
     .clk_en     (pwr.clk_en),
     .bank_live  (pwr.bank_live),
     .bank_wanted(pwr.bank_wanted),
+    .bank_queued(pwr.bank_queued),
     .bank_sleep (pwr.bank_sleep),
     .cmd_active (pwr.cmd_active),
     .mem_active (pwr.mem_active),

@@ -36,6 +36,7 @@ module snk_spad_chk
     input logic [    BANKS-1:0]                             bank_ready,
     input logic [    BANKS-1:0][     1:0]                   half_access,
     input logic [    BANKS-1:0][     1:0]                   half_awake,
+    input logic [    BANKS-1:0]                             bank_queued,
     input logic [ReadPorts-1:0]                             rsp_valid
 );
 
@@ -254,6 +255,35 @@ module snk_spad_chk
   a_write_order :
   assert property (disable iff (!rst_n) order_broken == '0);
 
+  // Queued banks, from the copies of the queues and a cycle late like the
+  // mask that the power controller sees
+  logic [BANKS-1:0] shadow_banks;
+  logic [BANKS-1:0] shadow_banks_q;
+
+  always_comb begin
+    shadow_banks = '0;
+    for (int p = 0; p < Ports; p++) begin
+      for (int e = 0; e < 2; e++) begin
+        for (int s = 0; s < 2; s++) begin
+          if (shadow_valid[p][e]) begin
+            shadow_banks[shadow_target[p][e][s][TargetW-1:1]] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_banks_q <= '0;
+    end else begin
+      shadow_banks_q <= shadow_banks;
+    end
+  end
+
+  a_queued_banks :
+  assert property (disable iff (!rst_n) bank_queued == shadow_banks_q);
+
   for (genvar p = 0; p < Ports; p++) begin : g_shadow
     // Rows compared outside the properties, like the held request above
     logic            head_data_match;
@@ -435,5 +465,6 @@ bind snk_spad snk_spad_chk #(
     .bank_ready(bank_ready),
     .half_access(half_access),
     .half_awake(half_awake),
+    .bank_queued(pwr.bank_queued),
     .rsp_valid(rsp_valid)
 );
