@@ -120,7 +120,9 @@ module snk_top
     perf.rd_beat = m_axi_rvalid & m_axi_rready;
     perf.clk_en = pwr.clk_en;
     perf.awake_banks = 7'($countones(pwr.bank_awake));
-    perf.dead_banks = 7'($countones(pwr.bank_awake & ~pwr.bank_live & ~pwr.bank_wanted));
+    perf.dead_banks = 7'($countones(
+        pwr.bank_awake & ~pwr.bank_live & ~pwr.bank_wanted & ~pwr.bank_queued
+    ));
   end
 
   // Command unit
