@@ -27,6 +27,17 @@ module snk_ntt_monitor
   longint unsigned worst[32];
   longint unsigned total[32];
 
+  // Transform in the unit, for tests that aim at a point inside one. A micro-op issued while
+  // another is still in the unit is taken to start when that one retires.
+  longint unsigned started = 0;
+  longint unsigned start_cycle = 0;
+  int unsigned start_log_n = 0;
+
+  // Every retired transform: the cycle it started, the cycle it retired and its size
+  longint unsigned history_start[$];
+  longint unsigned history_retire[$];
+  int unsigned history_log_n[$];
+
   function automatic void clear();
     foreach (transforms[i]) begin
       transforms[i] = 0;
@@ -64,12 +75,25 @@ module snk_ntt_monitor
           transforms[entry.log_n]++;
           total[entry.log_n] += span;
           if (span > worst[entry.log_n]) worst[entry.log_n] = span;
+          history_start.push_back(start_cycle);
+          history_retire.push_back(cycle);
+          history_log_n.push_back(entry.log_n);
+          if (pending.size() != 0) begin
+            started++;
+            start_cycle = cycle;
+            start_log_n = pending[0].log_n;
+          end
         end
       end
       if (valid === 1'b1 && ready === 1'b1) begin
         entry.tag = tag;
         entry.log_n = log_n;
         entry.issued = cycle;
+        if (pending.size() == 0) begin
+          started++;
+          start_cycle = cycle;
+          start_log_n = log_n;
+        end
         pending.push_back(entry);
       end
     end
