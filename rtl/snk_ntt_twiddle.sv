@@ -289,7 +289,10 @@ module snk_ntt_twiddle
   // Chain c always sits in ring slot c, so bases leave in index order
   logic [LogChains-1:0] ring_slot;
 
-  assign inject_fire = (inject_pass < log_n) && (inject_pass <= gen_pass + 1'b1)
+  // The pass counters restart with start, a cycle after log_n takes the new
+  // size. A seed that a stopped micro-op left ready must not enter the ring in
+  // that cycle, so no seed is injected while start is high.
+  assign inject_fire = !start && (inject_pass < log_n) && (inject_pass <= gen_pass + 1'b1)
       && reg_ready[seed_id(
       inject_pass[0], inject_index
   )] && !reinject && (ring_slot == inject_index);
