@@ -3,6 +3,7 @@ rtl/if/snk_uop_if.sv
 rtl/if/snk_spad_rd_if.sv
 rtl/if/snk_spad_wr_if.sv
 rtl/snk_ntt_pkg.sv
+rtl/snk_clk_gate.sv
 rtl/snk_modmul.sv
 rtl/snk_ram_1rw.sv
 rtl/snk_ntt_buffer.sv

@@ -9,6 +9,9 @@ module tb;
 
   localparam int unsigned RowW = LANES * CoeffW;
   localparam int unsigned CycleLimit = 17000;
+  // Generator passes where the flush sweep starts. Forward passes 0 to 2 and
+  // inverse passes 9 to 11 run fewer than eight chains at 2^12.
+  localparam int SweepPasses[8] = '{0, 1, 2, 3, 5, 9, 10, 11};
 
   import "DPI-C" function longint unsigned ntt_ref_prime(input int index);
   import "DPI-C" function void ntt_ref_constants(
@@ -38,6 +41,19 @@ module tb;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+  // Unit clock, stopped while the unit is idle when gate_idle is set, as the
+  // power controller does
+  logic unit_clk;
+  logic unit_enable;
+  bit   gate_idle;
+
+  snk_clk_gate u_unit_gate (
+      .clk      (clk),
+      .enable   (unit_enable),
+      .test_en  (1'b0),
+      .gated_clk(unit_clk)
+  );
+
   snk_uop_if uop ();
   snk_spad_rd_if #(.LANES(LANES)) spad_rd ();
   snk_spad_wr_if #(.LANES(LANES)) spad_wr ();
@@ -46,7 +62,7 @@ module tb;
       .LANES    (LANES),
       .MAX_LOG_N(MAX_LOG_N)
   ) dut (
-      .clk    (clk),
+      .clk    (unit_clk),
       .rst_n  (rst_n),
       .uop    (uop),
       .spad_rd(spad_rd),
@@ -62,6 +78,8 @@ module tb;
       .rd   (spad_rd),
       .wr   (spad_wr)
   );
+
+  assign unit_enable = !gate_idle || !rst_n || uop.busy || uop.valid;
 
   // Retire monitor
   int unsigned                retires;
@@ -95,6 +113,9 @@ module tb;
   int unsigned     min_log_n;
   int unsigned     max_log_n;
   bit              big_only;
+  bit              flush_sweep;
+  int              sweep_delays;
+  int              sweep_step;
 
   typedef struct {
     longint unsigned q;
@@ -167,7 +188,8 @@ module tb;
   endtask
 
   // One transform from issue to retire, checked word by word
-  task automatic run_one(int log_n, bit inverse, int prime_index, bit from_dst, string label);
+  task automatic run_one(int log_n, bit inverse, int prime_index, bit from_dst, string label,
+                         int unsigned limit = 0);
     prime_info_t                prime;
     longint unsigned            start_cycle;
     longint unsigned            cycles;
@@ -188,12 +210,13 @@ module tb;
     tag = TagW'($urandom());
     retires_before = retires;
     issue(log_n, inverse, prime, tag, start_cycle);
+    if (limit == 0) limit = 40 * rows * log_n + 2000;
     waited = 0;
     while (retires == retires_before) begin
       @(posedge clk);
       waited++;
-      if (waited > 40 * rows * log_n + 2000) begin
-        $fatal(1, "ntt: %s log_n=%0d did not retire", label, log_n);
+      if (waited > limit) begin
+        $fatal(1, "ntt: %s log_n=%0d did not retire within %0d cycles", label, log_n, limit);
       end
     end
     cycles = cycle - start_cycle;
@@ -284,6 +307,79 @@ module tb;
     run_one(log_n, 1'b1, 4, 1'b0, "inverse");
   endtask
 
+  // Flush once the twiddle generator reaches a pass, idle with the unit clock
+  // stopped, then a clean transform within a cycle bound
+  task automatic flush_idle_run(int log_n, bit inverse, int flush_pass, int delay, int next_log_n,
+                                bit next_inverse, int next_prime);
+    prime_info_t     prime;
+    longint unsigned start_cycle;
+    int unsigned     retires_before;
+    int unsigned     waited;
+    int unsigned     gap;
+    int unsigned     enabled;
+    int unsigned     next_rows;
+    int              stop_pass;
+    string           label;
+
+    place_slots(log_n);
+    prime = prime_info(3, log_n);
+    load_limb(log_n, prime.q, 1'b0);
+    retires_before = retires;
+    issue(log_n, inverse, prime, TagW'(7), start_cycle);
+
+    // The generator restarts its passes one cycle after the accept
+    repeat (2) @(posedge clk);
+    waited = 0;
+    while (int'(dut.u_twiddle.gen_pass) < flush_pass) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 40 * log_n * (1 << log_n) / LANES) begin
+        $fatal(1, "ntt: generator never reached pass %0d", flush_pass);
+      end
+    end
+    repeat (delay) @(posedge clk);
+    stop_pass = int'(dut.u_twiddle.gen_pass);
+    uop.flush <= 1'b1;
+
+    waited = 0;
+    while (retires == retires_before) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 4000) $fatal(1, "ntt: no retire after flush");
+    end
+    uop.flush <= 1'b0;
+    repeat (2) @(posedge clk);
+    if (retires != retires_before + 1 || retired_tag !== TagW'(7) || uop.busy) begin
+      $error("ntt: flushed micro-op gave %0d retires with tag %h, busy %b",
+             retires - retires_before, retired_tag, uop.busy);
+      errors++;
+    end
+
+    gap = $urandom_range(16, 200);
+    enabled = 0;
+    repeat (gap) begin
+      @(posedge clk);
+      if (unit_enable) enabled++;
+    end
+    if (enabled != 0) begin
+      $error("ntt: unit clock ran %0d cycles while idle", enabled);
+      errors++;
+    end
+
+    label = $sformatf(
+        "%s after %s flush at generator pass %0d+%0d (in %0d)",
+        next_inverse ? "inverse" : "forward",
+        inverse ? "inverse" : "forward",
+        flush_pass,
+        delay,
+        stop_pass
+    );
+    next_rows = (1 << next_log_n) / LANES;
+    place_slots(next_log_n);
+    run_one(next_log_n, next_inverse, next_prime, 1'b0, label,
+            3 * next_rows * next_log_n / 2 + 1000);
+  endtask
+
   // The unit keeps its twiddle table from one micro-op to the next and forgets it
   // only on a flush, so a repeat of the last transform needs no prime switch and
   // reads earlier than the transform before it
@@ -301,6 +397,7 @@ module tb;
 
   initial begin
     int selftest;
+    int trial;
     rst_n = 1'b0;
     uop.valid = 1'b0;
     uop.issue = '0;
@@ -313,6 +410,10 @@ module tb;
     if (!$value$plusargs("write_delay=%d", spad.write_delay)) spad.write_delay = 8;
     spad.bank_conflicts = $test$plusargs("bank_conflicts");
     big_only = $test$plusargs("big_only");
+    flush_sweep = $test$plusargs("flush_sweep");
+    gate_idle = flush_sweep;
+    if (!$value$plusargs("sweep_delays=%d", sweep_delays)) sweep_delays = 40;
+    if (!$value$plusargs("sweep_step=%d", sweep_step)) sweep_step = 1;
 
     selftest = ntt_ref_selftest();
     if (selftest != 0) $fatal(1, "ntt: reference self-test found %0d mismatches", selftest);
@@ -321,7 +422,21 @@ module tb;
     rst_n <= 1'b1;
     @(posedge clk);
 
-    if (!big_only) begin
+    if (flush_sweep) begin
+      // Every fourth follow-up changes direction, half are one size up, and
+      // half keep the prime of the flushed transform
+      trial = 0;
+      for (int inverse = 0; inverse < 2; inverse++) begin
+        foreach (SweepPasses[i]) begin
+          for (int delay = 0; delay < sweep_delays; delay++) begin
+            flush_idle_run(min_log_n, inverse[0], SweepPasses[i], delay * sweep_step,
+                           (trial % 4 >= 2) ? min_log_n + 1 : min_log_n,
+                           (trial % 4 == 3) ? !inverse[0] : inverse[0], (trial % 2 == 0) ? 3 : 1);
+            trial++;
+          end
+        end
+      end
+    end else if (!big_only) begin
       place_slots(min_log_n);
       reset_mid_run(min_log_n);
       flush_mid_run(min_log_n, 1, 120);
@@ -329,7 +444,7 @@ module tb;
       flush_mid_run(min_log_n, 1, 20);
     end
 
-    for (int log_n = min_log_n; log_n <= max_log_n; log_n++) begin
+    for (int log_n = min_log_n; log_n <= max_log_n && !flush_sweep; log_n++) begin
       place_slots(log_n);
       if (big_only && log_n != max_log_n) continue;
       run_one(log_n, 1'b0, 0, 1'b0, "forward");
