@@ -62,6 +62,8 @@ module snk_axi_mem
     logic [1:0]        resp;
     longint unsigned   due;
     bit                before_reset;
+    int                fault_beat;
+    logic [1:0]        fault_resp;
   } burst_t;
 
   typedef struct {
@@ -89,6 +91,14 @@ module snk_axi_mem
     int unsigned     cycles;
   } slow_range_t;
 
+  typedef struct {
+    bit              armed;
+    longint unsigned low;
+    longint unsigned high;
+    int unsigned     beat;
+    logic [1:0]      resp;
+  } shot_t;
+
   // Knobs, set by the tests
   int unsigned read_latency = 20;
   int unsigned write_latency = 10;
@@ -108,6 +118,8 @@ module snk_axi_mem
   error_range_t error_ranges[$];
   window_t write_windows[$];
   slow_range_t slow_ranges[$];
+  shot_t read_shot;
+  shot_t write_shot;
 
   // Statistics
   longint unsigned cycle = 0;
@@ -129,6 +141,8 @@ module snk_axi_mem
   longint unsigned b_held_cycles = 0;
   longint unsigned exokay_beats = 0;
   longint unsigned exokay_responses = 0;
+  longint unsigned read_shot_addr = 0;
+  longint unsigned write_shot_addr = 0;
 
   burst_t read_queue[$];
   burst_t aw_queue[$];
@@ -190,6 +204,32 @@ module snk_axi_mem
 
   function automatic void clear_error_ranges();
     error_ranges.delete();
+  endfunction
+
+  // One-shot faults. The next read burst whose address lies in the range answers one beat (the
+  // last if the burst is shorter) with SLVERR or DECERR and the others as usual, and the next
+  // write burst there gets an error response. The address that failed is kept for the test.
+  function automatic void arm_read_fault(input longint unsigned low, input longint unsigned bytes,
+                                         input int unsigned beat, input bit decode_error);
+    read_shot.armed = 1;
+    read_shot.low = low;
+    read_shot.high = low + bytes - 1;
+    read_shot.beat = beat;
+    read_shot.resp = decode_error ? RespDecerr : RespSlverr;
+  endfunction
+
+  function automatic void arm_write_fault(input longint unsigned low, input longint unsigned bytes,
+                                          input bit decode_error);
+    write_shot.armed = 1;
+    write_shot.low = low;
+    write_shot.high = low + bytes - 1;
+    write_shot.beat = 0;
+    write_shot.resp = decode_error ? RespDecerr : RespSlverr;
+  endfunction
+
+  function automatic void disarm_faults();
+    read_shot.armed = 0;
+    write_shot.armed = 0;
   endfunction
 
   // A share of successful read beats and write responses answered EXOKAY, which the engine
@@ -411,10 +451,17 @@ module snk_axi_mem
         burst.resp = range_resp(araddr, arlen + 1, 1'b1);
         burst.due = cycle + read_latency + extra_latency(read_jitter) + slow_cycles(araddr, arlen + 1);
         burst.before_reset = manager_in_reset;
+        burst.fault_beat = -1;
+        if (read_shot.armed && araddr >= read_shot.low && araddr <= read_shot.high) begin
+          burst.fault_beat = (read_shot.beat > arlen) ? int'(arlen) : int'(read_shot.beat);
+          burst.fault_resp = read_shot.resp;
+          read_shot.armed = 0;
+          read_shot_addr = araddr + burst.fault_beat * BeatBytes;
+        end
         read_queue.push_back(burst);
         read_bursts++;
         reads_outstanding++;
-        if (burst.resp != RespOkay) error_bursts++;
+        if (burst.resp != RespOkay || burst.fault_beat >= 0) error_bursts++;
         if (reads_outstanding > peak_reads) peak_reads = reads_outstanding;
         if (reads_outstanding > MAX_READS)
           fail("axi_mem", $sformatf("%0d reads outstanding, limit %0d", reads_outstanding, MAX_READS));
@@ -441,7 +488,8 @@ module snk_axi_mem
           rvalid <= 1'b1;
           rid <= read_queue[0].id;
           rdata <= data;
-          rresp <= success_resp(read_queue[0].resp, 1'b1);
+          rresp <= (int'(read_beat) == read_queue[0].fault_beat) ? read_queue[0].fault_resp :
+              success_resp(read_queue[0].resp, 1'b1);
           rlast <= (read_beat + 1 == read_queue[0].beats);
         end else begin
           rvalid <= 1'b0;
@@ -462,6 +510,12 @@ module snk_axi_mem
         burst.resp = range_resp(awaddr, awlen + 1, 1'b0);
         burst.due = 0;
         burst.before_reset = manager_in_reset;
+        burst.fault_beat = -1;
+        if (write_shot.armed && awaddr >= write_shot.low && awaddr <= write_shot.high) begin
+          burst.resp = write_shot.resp;
+          write_shot.armed = 0;
+          write_shot_addr = awaddr;
+        end
         aw_queue.push_back(burst);
         write_bursts++;
         writes_outstanding++;
