@@ -39,6 +39,7 @@
 `include "test_streamed.svh"
 `include "test_spill.svh"
 `include "test_mul.svh"
+`include "test_stop_sweep.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -120,6 +121,7 @@
       "mul_perf": test_mul_perf();
       "mul_accuracy": test_mul_accuracy();
       "stream_mul_2p16": test_stream_mul_2p16();
+      "stop_sweep": test_stop_sweep();
       default: fail("tb", $sformatf("no test named %s", name));
     endcase
   endtask
