@@ -40,6 +40,7 @@
 `include "test_spill.svh"
 `include "test_mul.svh"
 `include "test_abort_ntt.svh"
+`include "test_stop_sweep.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -122,6 +123,7 @@
       "mul_accuracy": test_mul_accuracy();
       "stream_mul_2p16": test_stream_mul_2p16();
       "abort_ntt": test_abort_ntt();
+      "stop_sweep": test_stop_sweep();
       default: fail("tb", $sformatf("no test named %s", name));
     endcase
   endtask
