@@ -41,6 +41,7 @@
 `include "test_mul.svh"
 `include "test_abort_ntt.svh"
 `include "test_stop_sweep.svh"
+`include "test_abort_ntt_grow.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -124,6 +125,7 @@
       "stream_mul_2p16": test_stream_mul_2p16();
       "abort_ntt": test_abort_ntt();
       "stop_sweep": test_stop_sweep();
+      "abort_ntt_grow": test_abort_ntt_grow();
       default: fail("tb", $sformatf("no test named %s", name));
     endcase
   endtask
