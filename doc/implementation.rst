@@ -104,10 +104,13 @@ and the NTT unit) shows a miss of several nanoseconds there that is not a
 logic depth. CPU time and peak memory are those of synthesis alone, as its log
 gives them, with two threads on the shared build machine.
 
-The command unit and the power controller were synthesized again after the
-register port's reset change, by their own targets at commits f2f7682 and
-b6699a1, whose RTL of each unit is the final one, and their rows are taken
-from those runs. No other unit's RTL or package changed. The rest of the
+The NTT unit and the power controller were synthesized again after the flush
+rules changed their RTL, by their own targets at commits 7dfb9f5 and
+28dc66e, whose RTL of each unit is the final one, and their rows are taken
+from those runs. The scratchpad's change lies in snk_spad itself, which the
+full build times only through its parts, and no part's RTL changed. The
+command unit's row is from its own target at commit f2f7682, after the
+register port's reset change. The rest of the
 summary below is the one ``make synth`` printed for the final RTL of
 the module split. The sequencer's row was synthesized from the RTL of commit
 f3d17c3. The
@@ -144,11 +147,11 @@ the margin.
      - 344.5
      - -29.9
    * - snk_ntt
-     - 656,939
-     - 25
-     - 136
-     - -2687.1
-     - -41.7
+     - 657,292
+     - 17
+     - 128
+     - -2786.8
+     - -40.6
    * - snk_lanes
      - 598,184
      - 52
@@ -169,9 +172,9 @@ the margin.
      - -41.1
    * - snk_pwr
      - 489
-     - 342
-     - 453
-     - 572.3
+     - 339
+     - 450
+     - 567.3
      - -27.8
    * - snk_spad_bank
      - 21,208
@@ -602,6 +605,13 @@ MUL job in 494,388 cycles).
      - 25
      - ``g_butterfly[11].u_butterfly.pre_factor[20]`` to
        ``g_butterfly[11].u_butterfly.u_lane_mul.s1_hi[53]``
+   * - snk_ntt
+     - 7dfb9f5
+     - 657,292
+     - 113,340.7
+     - 17
+     - ``g_butterfly[0].u_butterfly.u_base_mul.s2_mu[3]`` to
+       ``g_butterfly[31].u_butterfly.u_base_mul.s3_lo[55]``
    * - snk_lanes
      - 0638213
      - 601,228
@@ -1094,6 +1104,21 @@ one, each with ``PNR_CORES=2`` beside test runs and the other closure jobs.
 Both met every check at the first attempt, and both routed netlists were
 proved equal to their RTL. No ECO or metal change was made to either layout.
 
+The flush rules (a unit idle only with nothing of its micro-op left in a
+pipeline, and a bank kept awake for rows queued in a scratchpad port)
+changed the RTL of the NTT unit's twiddle generator, the scratchpad and the
+power controller. The three were laid out again and proved with the targets
+of ``make pnr``: ``PNR_UNITS="snk_pwr snk_spad"`` at commit 28dc66e and
+``PNR_UNITS=snk_ntt`` at commit 7dfb9f5, whose RTL of each unit is the final
+one, each with ``PNR_CORES=2``. Each met every check at the first attempt,
+with no ECO or metal change, and no unit had ECO scripts to keep. The
+scratchpad's setup slack at WC fell from 59.6 to 24.1 ps, which is now the
+least of the reduced build. Its new logic, the mask of the banks named in its
+port queues, ends in a register. The worst path at WC runs from a queue
+entry's target in one port (``g_port[1].u_port.entry_target[3]``) to the
+wait count of an entry in another (``g_port[3].u_port.entry_wait[12]``), and
+those targets now also drive the mask.
+
 .. list-table:: Reduced build after routing (ps)
    :header-rows: 1
 
@@ -1148,22 +1173,22 @@ proved equal to their RTL. No ECO or metal change was made to either layout.
      - 0
      - proved, two clocks
    * - snk_spad
-     - 54,586
-     - 2,334,551
-     - 59.6
-     - 98.6
-     - 545.1
-     - 25.6
+     - 55,238
+     - 2,317,903
+     - 24.1
+     - 68.1
+     - 583.1
+     - 28.7
      - 0
      - 0
      - proved
    * - snk_ntt
-     - 111,877
-     - 344,545
-     - 149.0
+     - 110,939
+     - 344,242
+     - 147.5
      - 56.8
-     - 751.5
-     - 23.1
+     - 715.2
+     - 24.9
      - 0
      - 0
      - proved
@@ -1199,11 +1224,11 @@ proved equal to their RTL. No ECO or metal change was made to either layout.
      - proved
    * - snk_pwr
      - 97
-     - 407
-     - 537.3
-     - 96.1
-     - 704.8
-     - 40.3
+     - 409
+     - 557.1
+     - 87.4
+     - 713.9
+     - 39.4
      - 0
      - 0
      - proved
@@ -1227,11 +1252,13 @@ of the build machine for their first 20 minutes and on four after that, beside
 the synthesis of the full build, the gate-level runs and other jobs' test runs
 under a load of about 10 to 20.
 
-The snk_spad and snk_auto rows keep the figures of their layouts of commit
-6b9973c. Those ran on four cores of the build machine under a load of about
-10 to 17, two layouts at a time, each with two cores and a proof with four
-threads. The snk_cmd and snk_pwr rows are those of their layouts after the
-register port's reset change.
+The snk_auto row keeps the figures of its layout of commit 6b9973c, which
+ran on four cores of the build machine under a load of about 10 to 17, two
+layouts at a time, each with two cores and a proof with four threads. The
+snk_cmd row is that of its layout after the register port's reset change.
+The snk_spad, snk_ntt and snk_pwr rows are those of their layouts after the
+flush rules, which ran beside the accuracy layer and test runs under a load
+of about 5 to 14.
 
 .. list-table:: Run time and memory of each layout and proof
    :header-rows: 1
@@ -1277,21 +1304,21 @@ register port's reset change.
      - 109
      - 1.9
    * - snk_spad
-     - 6b9973c
-     - 1,434
-     - 1,780
+     - 28dc66e
+     - 1,039
+     - 1,630
      - 6.0
      - 39
-     - 73
-     - 1.5
+     - 83
+     - 1.4
    * - snk_ntt
-     - 56967b8
-     - 2,026
-     - 860
+     - 7dfb9f5
+     - 530
+     - 767
      - 2.3
-     - 413
-     - 260
-     - 2.3
+     - 113
+     - 252
+     - 2.4
    * - snk_lanes
      - 25b80d9
      - 1,763
@@ -1317,9 +1344,9 @@ register port's reset change.
      - 116
      - 1.7
    * - snk_pwr
-     - b6699a1
-     - 55
-     - 55
+     - 28dc66e
+     - 54
+     - 46
      - 0.4
      - 1
      - 3

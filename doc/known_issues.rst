@@ -468,3 +468,45 @@ Weaknesses
   netlist alone takes random inputs that follow no protocol beyond replies
   to its own requests, so it reaches only shallow states (the sequencer
   issues no micro-op there).
+* The abort sweeps over the NTT's transforms (rows top-abort_ntt,
+  top-red-abort_ntt and top-abort_ntt_grow) meet the twiddle chains in
+  flight only in windows a few cycles wide, and their points are fixed
+  offsets into a transform. A change of a few cycles in the NTT's timing can
+  move those windows off the points, and the rows would then pass without
+  reaching the case. The reduced build's row reaches it only through its
+  last-pass window, and no pass-0 or pass-2 point hung on the RTL before the
+  twiddle generator's fix. top-red-stop_sweep does not reach that fault
+  either, so on the reduced build it guards only against the same kind of
+  fault in other units. The NTT unit's own row unit-ntt-flush sweeps the
+  flush over passes 0 to 3, 5 and 9 to 11 of 2^12 transforms and reaches
+  both faults.
+* The Q-channel accepts quiescence while rows that a unit handed to a
+  scratchpad port before a stop still wait for a waking bank, because the
+  engine's activity term does not count the port queues. The rows land once
+  the clock runs again, so no failing case is known, but no test makes the
+  race.
+* After a stop that meets the expander in its plan walk, the walk runs on to
+  its end, and a new plan start is ignored until then. Only the length of
+  the abort, halt, CLEAR_ERROR, fetch and setup steps before the next job
+  makes this safe, and no test stops a job in that state and starts the next
+  one at once.
+* The dispatcher clears a unit's error notice with the scoreboard at the end
+  of a flush, which relies on the mover's busy covering every response still
+  owed. This was shown for loads by reading the RTL and in the mover's flush
+  sweep. For stores it was not read through, and the write-error points of
+  top-stop_sweep are the only check.
+* The testbench's power monitor counts a bank that is awake only for rows
+  queued in a scratchpad port after a stop as awake without live data. The
+  engine's own counter (PERF_DEAD_BANKS) does not, as the interface document
+  defines it. The difference arises only after a stop, and no target run
+  stops a job.
+* Mutant M90 is waived (``dv/mutants/waivers.txt``): it holds the twiddle
+  seeds of each pass back until that pass has begun, which costs 19 to 45
+  cycles in a 2^16 transform and stays bit-exact and inside the 17,000-cycle
+  requirement, so no specified figure catches it. This is the second of the
+  two waivers that the mutant rules allow.
+* The scratchpad's mask of the banks named in its port queues (in snk_spad
+  itself, 32 targets decoded to the banks and registered) is timed only in
+  the reduced build's layout. The full build's synthesis takes the
+  scratchpad in its parts, which hold none of snk_spad's own logic, so the
+  mask at 64 banks has no timing figure.

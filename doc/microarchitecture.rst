@@ -1262,7 +1262,21 @@ data of every outstanding read and waits for every write response. It takes
 a load or store offered during the flush and retires it with no memory
 traffic. After flush falls it refuses new micro-ops until its own flush has
 ended, because those belong to the next job. The NTT unit
-stops new reads, finishes those issued and forgets its twiddle table.
+stops new reads, finishes those issued and forgets its twiddle table. The
+lanes and the base converter run a flushed micro-op to its end.
+
+A unit reports idle and retires a flushed micro-op only when none of its
+values is left in a pipeline, because its clock enable may fall as soon as it
+is idle, and a value frozen there would come out in the next micro-op. Each
+unit therefore counts what it holds: the NTT unit the reads whose writes have
+not settled and the operations inside both twiddle multipliers (the chain
+ring has gaps when fewer than eight chains run, so its output valid alone can
+be low while values are still inside), the lanes and the converter each row
+from its first read to its write, and the mover its bursts, beats and packed
+words. The twiddle generator also injects no seed in the first cycle of a
+micro-op, because seeds that a stopped micro-op left ready are cleared only
+then. Rows that a unit has handed to a scratchpad port before the stop keep
+their bank awake until they land (section "Scoreboard").
 
 Budgets
 -------
