@@ -60,10 +60,10 @@ Targets
        entry, gives 496 bank-cycles out of 41.9 million awake).
    * - Accuracy
      - 2^-20 mean, 2^-16 maximum
-     - Met by ``make accuracy`` at commit f2f7682, whose RTL is the
+     - Met by ``make accuracy`` at commit 7dfb9f5, whose RTL is the
        current one: 2^-24.17 mean and 2^-21.72 maximum against NumPy, in a
        run of 45,008,826 cycles (the same as in release 1.0) with read data
-       on 48.4% of them, which took 68 minutes of wall time in the
+       on 48.4% of them, which took 60 minutes of wall time in the
        simulator on the loaded build machine.
    * - Streamed rotation sum at N = 2^16 on 32 limbs, read data valid
      - at least 80% (an aim of the microarchitecture document, not a
@@ -97,10 +97,11 @@ Targets
        ps or more against the clock (``make synth``, summary in the
        implementation document, section "Synthesis of the full build"). The
        sequencer's row is from the final RTL of the module split, commit
-       f3d17c3, and the other rows from commit 2816bc1, whose RTL of those
-       units is the same. The thinnest rows under the margin are the
-       scratchpad's arbiter part (3 ps), the converter (19 ps), the NTT
-       unit (25 ps) and the sequencer (33 ps). The sequencer missed by 110
+       f3d17c3, the NTT unit's and the power controller's from commit
+       7dfb9f5 and 28dc66e, and the other rows from commit 2816bc1, whose
+       RTL of those units is the same. The thinnest rows under the margin
+       are the scratchpad's arbiter part (3 ps), the NTT unit (17 ps), the
+       converter (19 ps) and the sequencer (33 ps). The sequencer missed by 110
        ps under the margin before the change that closed it, and its address
        steps moved by tens of picoseconds from one edit to the next, so a
        later change can take it under the margin again. The full build is
@@ -124,19 +125,21 @@ Targets
        expander once more at commit ad250c0, and the command unit, the
        expander and the lanes, which the MUL job changed, at commit 25b80d9,
        the lanes and the converter with their registered operands at commit
-       61c0023, and the expander, which the module split and the sequencer's timing
-       changes touched, at commit f3d17c3, whose RTL is the current one.
+       61c0023, the expander, which the module split and the sequencer's timing
+       changes touched, at commit f3d17c3, and the NTT unit, the scratchpad
+       and the power controller, which the flush rules changed, at commits
+       7dfb9f5 and 28dc66e, whose RTL is the current one.
        The sequencer is laid out and proved as its expander and dispatcher,
        from reset, and the two join at WC with 77.1 ps to spare without the
        wire between them (166.3 ps before the split). snk_spad, on its own macro placement, closes with
-       59.6 ps of setup at WC and 25.6 ps of hold at BC. The least setup
-       slack at WC is 41.2 ps (snk_seq_expand) and the least hold slack at
-       BC 16.7 ps (snk_seq_dispatch).
+       24.1 ps of setup at WC and 28.7 ps of hold at BC, the least setup
+       slack at WC of the reduced build. The least hold slack at BC is
+       16.7 ps (snk_seq_dispatch).
    * - Coverage
      - 90% of lines and branches
-     - Met. ``make coverage`` on commit 7dc7f58, whose RTL is the current
-       one, gives 99.5% of lines (5,777 of 5,804) and 98.6% of branches
-       (1,921 of 1,948) over every RTL file, merged from the Verilator rows
+     - Met. ``make coverage`` on commit 36dfeb7, whose RTL is the current
+       one, gives 99.5% of lines (5,792 of 5,819) and 98.6% of branches
+       (1,925 of 1,952) over every RTL file, merged from the Verilator rows
        of ``dv/tests.txt`` (unit tests and top-level tests on both builds),
        and hits all 75 cover points. The lowest file
        is snk_seq_layer.sv at 90.7% of branches.
@@ -500,11 +503,12 @@ Weaknesses
   engine's own counter (PERF_DEAD_BANKS) does not, as the interface document
   defines it. The difference arises only after a stop, and no target run
   stops a job.
-* Mutant M90 is waived (``dv/mutants/waivers.txt``): it holds the twiddle
-  seeds of each pass back until that pass has begun, which costs 19 to 45
-  cycles in a 2^16 transform and stays bit-exact and inside the 17,000-cycle
-  requirement, so no specified figure catches it. This is the second of the
-  two waivers that the mutant rules allow.
+* Mutant M92 is waived (``dv/mutants/waivers.txt``): it runs the
+  scratchpad's queued-bank loop one target past the end of each port queue
+  entry. Both simulators drop the write that the undefined read indexes, so
+  no test sees it, and eqy cannot prove it because synthesis may give that
+  read any value, which would keep a bank awake that no request names. This
+  is the second of the two waivers that the mutant rules allow.
 * The scratchpad's mask of the banks named in its port queues (in snk_spad
   itself, 32 targets decoded to the banks and registered) is timed only in
   the reduced build's layout. The full build's synthesis takes the

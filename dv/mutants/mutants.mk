@@ -5,7 +5,7 @@ BUILD ?= build
 
 # Catching tests of the units whose own tests pass, where a unit's mutants join, and the
 # top-level rows that catch faults no unit test can see (M61, and the streamed MUL rows)
-MUTANT_TESTS ?= ^(unit-(expand|expand-stream|plan|seq|modmul|ntt-l8|lanes|bconv|spad|dma|cmd|cmd-regs|pwr)|top-red-stream_unkeyed|top-red-mul_capacity)$$
+MUTANT_TESTS ?= ^(unit-(expand|expand-stream|plan|seq|modmul|ntt-l8|ntt-2p16|lanes|bconv|spad|dma|cmd|cmd-regs|pwr)|top-red-stream_unkeyed|top-red-mul_capacity)$$
 MUTANT_JOBS ?= 4
 # Regular expression on the ids of the proofs to run, all of them by default
 PROOF_IDS ?=

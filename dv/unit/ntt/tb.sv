@@ -9,6 +9,8 @@ module tb;
 
   localparam int unsigned RowW = LANES * CoeffW;
   localparam int unsigned CycleLimit = 17000;
+  // Budget of cycles without a read between the passes of a 2^16 transform
+  localparam int unsigned PassGapLimit = 16;
   // Generator passes where the flush sweep starts. Forward passes 0 to 2 and
   // inverse passes 9 to 11 run fewer than eight chains at 2^12.
   localparam int SweepPasses[8] = '{0, 1, 2, 3, 5, 9, 10, 11};
@@ -107,6 +109,22 @@ module tb;
     end
   end
 
+  // Cycles without a read request between the first and the last read of a
+  // micro-op. A trailing run counts only once another read follows it.
+  int unsigned     reads_taken;
+  int unsigned     idle_run;
+  int unsigned     read_gaps;
+
+  always @(posedge clk) begin
+    if (spad_rd.req_valid && spad_rd.req_ready) begin
+      if (reads_taken != 0) read_gaps += idle_run;
+      idle_run = 0;
+      reads_taken++;
+    end else if (reads_taken != 0 && !spad_rd.req_valid) begin
+      idle_run++;
+    end
+  end
+
   int unsigned     errors;
   int unsigned     checks;
   longint unsigned last_first_read;
@@ -184,6 +202,9 @@ module tb;
     do @(posedge clk); while (!uop.ready);
     start_cycle = cycle;
     read_seen   = 1'b0;
+    reads_taken = 0;
+    idle_run    = 0;
+    read_gaps   = 0;
     uop.valid <= 1'b0;
   endtask
 
@@ -247,14 +268,22 @@ module tb;
     end
     errors += mismatches;
     last_first_read = first_read_cycle - start_cycle;
-    $display("NTT_CYCLES %s log_n=%0d lanes=%0d q=%0d cycles=%0d first_read=%0d conflicts=%0d",
-             label, log_n, LANES, prime.q, cycles, last_first_read, spad.conflict_cycles);
+    $display("NTT_CYCLES %s log_n=%0d lanes=%0d q=%0d cycles=%0d first_read=%0d conflicts=%0d read_gaps=%0d",
+             label, log_n, LANES, prime.q, cycles, last_first_read, spad.conflict_cycles, read_gaps);
     spad.conflict_cycles = 0;
-    // The target holds for a scratchpad that never stalls
-    if (log_n == 16 && LANES == 64 && spad.stall_percent == 0 && spad.jitter == 0
-        && cycles > CycleLimit) begin
-      $error("ntt: %s 2^16 transform took %0d cycles, limit %0d", label, cycles, CycleLimit);
-      errors++;
+    // The target and the pass budget hold for a scratchpad that never stalls.
+    // A pass of 1,024 rows outlasts the settle window, so the reads of the
+    // next pass follow the last of this one with at most a few cycles between.
+    if (log_n == 16 && LANES == 64 && spad.stall_percent == 0 && spad.jitter == 0) begin
+      if (cycles > CycleLimit) begin
+        $error("ntt: %s 2^16 transform took %0d cycles, limit %0d", label, cycles, CycleLimit);
+        errors++;
+      end
+      if (read_gaps > PassGapLimit) begin
+        $error("ntt: %s 2^16 transform left %0d cycles without a read between its passes, limit %0d",
+               label, read_gaps, PassGapLimit);
+        errors++;
+      end
     end
   endtask
 
