@@ -1654,7 +1654,16 @@ because the engine left reset in run. Note that
 Results
 ~~~~~~~
 
-``make gate`` passes on commit f2f7682, whose RTL is the current one, run as
+``make gate`` passes on commit 36dfeb7, whose RTL is the current one, run as
+one target on six cores beside the long streamed runs, the coverage run and
+a CI run. Its netlists of the NTT unit, the scratchpad and the power
+controller are new, with the flush rules. The nine unit runs took 146 s of
+wall time and 53 CPU-seconds (0.72 GB at most), the register test 43 s and
+15 CPU-seconds (1.31 GB), and the rotation sum 2,565 s and 1,865
+CPU-seconds (1.72 GB). Its record came after 581,756 cycles at 1,165,917
+ns, as before.
+
+Before that, ``make gate`` passed on commit f2f7682, run as
 one target with ``make -j3 gate`` beside the layouts of the command unit,
 the long streamed runs, the accuracy layer, the coverage run and a CI run.
 Its netlists of the command unit and the power controller are new, with the
@@ -1687,7 +1696,7 @@ commits ad250c0, 56967b8, 7202818, 6b9973c, b4464fc and 9429f6b also passed.
 CPU time in the table is user and system time together, and memory is the
 simulator's peak resident size. The figures of ``make gate-xstart`` are sums
 over its nine runs, and its peak is the largest of them (the sequencer). The
-table gives the run on commit f2f7682.
+table gives the run on commit 36dfeb7.
 
 .. list-table::
    :header-rows: 1
@@ -1700,26 +1709,26 @@ table gives the run on commit f2f7682.
      - Peak memory
    * - ``make gate-xstart``
      - passed, all nine units
-     - 31 s
-     - 52 s
-     - 0.73 GB
+     - 146 s
+     - 53 s
+     - 0.72 GB
    * - ``make gate-top-regs``
      - passed
-     - 14 s
-     - 19 s
-     - 1.24 GB
+     - 43 s
+     - 15 s
+     - 1.31 GB
    * - ``make gate-top-rotsum``
      - passed, both outputs equal to the model, record after 581,756 cycles
        at 1,165,917 ns as in the RTL run of the same job
-     - 40 min
-     - 32 min
+     - 43 min
+     - 31 min
      - 1.72 GB
 
 The RTL run of the same job is row top-red-rotsum with ``+ROTSUM_JOBS=1``
 added to its line. On commit 25b80d9 it passed with the same record,
 581,756 cycles at 1,165,917 ns, in 67 s of wall time and 50 s of CPU time. It
-gave the same record on commits f2f7682 (the current RTL, 32 s of CPU
-time), ad250c0, 56967b8, 7202818 and 6b9973c,
+gave the same record on commits 3d526f6 (the current RTL, 38 s of CPU
+time), f2f7682, ad250c0, 56967b8, 7202818 and 6b9973c,
 so neither the wider workspace limb indices, the streamed placement, the
 expander's new address registers nor the MUL job move this job. The earlier
 runs at commits 9429f6b and b4464fc recorded 580,797 cycles, the count that
