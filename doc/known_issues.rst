@@ -174,21 +174,19 @@ engine owes the interconnect nothing.
 Weaknesses
 ----------
 
-* CI's time on two cores was not measured on the final commit. A run of
-  ``.ci/run`` on commit 7dc7f58, pinned to two cores (``taskset -c 0,1``)
-  while the accuracy layer, the streamed runs, the coverage run and the
-  gate-level runs shared the machine's eight cores unpinned, passed ``make
-  lint`` and took 6,030 s of wall time and 11,974 CPU-seconds in ``make
-  test``, where 193 rows passed and top-red-stop_pairs failed. That row's
-  sweep was then widened (commit 72599ed). The run stopped there, so its
-  ``make elab``, ``make formal`` and ``make mutants`` steps did not run;
-  each of them passed on its own on the final RTL. The CPU time of ``make
-  test`` is about twice that of the quiet run of commit f3d17c3 (6,052), of
-  which the new rows account for about 250 CPU-seconds, so most of the rise
-  is the load, which was not measured apart. On a quiet two-core machine
-  the whole run is estimated at about 65 to 70 minutes from the earlier
-  measurement, under the 120-minute limit, but at 100 minutes for ``make
-  test`` alone a loaded machine passes the 90-minute aim.
+* CI takes longer than the project allows on two cores. The run of
+  ``.ci/run`` on commit c2a868f, pinned to two cores of the build machine
+  with its other six cores busy with pinned closure jobs, passed in 114
+  minutes (``make test`` 96 minutes and 11,458 CPU-seconds, ``make mutants``
+  16 minutes), against the 90 minutes allowed and the 70 aimed at, and 6
+  minutes inside the 120-minute limit. The rows' CPU times agree with the
+  runner's record, so the load on the other cores is not the cause. The
+  commits after it shorten the mutant run by about four minutes (the
+  streamed expander test's hang bound) and add no row. No row was moved out
+  of CI for this, because no cheaper CI row runs the same test for the large
+  ones (top-spill_special, top-spill_outputs, top-red-all_limbs and the
+  aim rows). A two-core machine as slow as this one could pass the limit
+  with the next rows.
 
 * ``make coverage`` no longer runs in CI, which took 62 minutes on two
   cores on commit f3d17c3 (implementation document, section "Continuous

@@ -11,6 +11,9 @@ module tb_expand #(
 
   localparam int unsigned TimeoutCycles = 400000;
   localparam int unsigned AccuracyTimeoutCycles = 200_000_000;
+  // A streamed case takes at most about 35,000 cycles even with a slow stream,
+  // so a hang ends long before the accuracy layer's bound would end it
+  localparam int unsigned StreamTimeoutCycles = 4_000_000;
   localparam int unsigned RandomCases = 12;
 
   import "DPI-C" function void exp_init(
@@ -477,7 +480,7 @@ module tb_expand #(
     end else if ($test$plusargs("stream")) begin
       // Streamed placements with a free stream, then with a slow one
       automatic int larger = $test$plusargs("stream_large") ? 1 : 0;
-      timeout_cycles = AccuracyTimeoutCycles;
+      timeout_cycles = StreamTimeoutCycles;
       for (int pass = 0; pass < 2; pass++) begin
         ready_percent = (pass == 0) ? 100 : 30;
         for (int c = 0; c < exp_num_stream_cases(larger); c++) begin
