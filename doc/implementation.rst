@@ -2010,45 +2010,45 @@ which a 900 s wall-clock limit nearly cut off. The longest row is now
 CPU-seconds until then, and it was raised so that a slower or busier
 machine does not end that row.
 
-The run of commit c2a868f, whose RTL is the final one of the flush rules,
-passed in 114 minutes on a fresh clone with an empty home folder, pinned to
-two cores (``taskset -c 0,1``). The other six cores ran a second CI run,
-the streamed runs, the gate-level runs and the coverage run, each pinned away
-from those two. Its ``make test`` ran 204 rows from 48 builds, 2 of them
-known failures, in 1,093 CPU-seconds of builds and 10,095 of runs, and ``make
-mutants`` the 89 rows (77 killed, 10 listed as equivalent and 2 waived, where
-M92 was then still listed as equivalent and M90 waived). That is over the 70-minute aim and the 90 minutes that the project
-allows, and within the 120-minute limit by 6 minutes. The runner's record
-of each row's CPU time (``dv/test_times.txt``) gives the same total for the
-rows, so the rows and not the load set the time. The commits after it
-changed a test's check, the mutant rows of M90 and M92, whose verdicts are
-now killed and waived, and the streamed expander test's hang bound, which
-cut the run of M52 from 517 CPU-seconds (it hangs until the bound) to a few.
+The run of commit 873b8d9, whose RTL and tests are the final ones of the
+flush rules, passed in 107 minutes on a fresh clone with an empty home
+folder, pinned to two cores (``taskset -c 0,1``), while another CI run and
+the mutant run of the same tree were pinned to other cores. Its ``make test``
+ran 204 rows from 48 builds, 2 of them known failures, in 980 CPU-seconds of
+builds and 9,924 of runs, and ``make mutants`` the 89 rows (78 killed, 9
+proved equivalent, 2 waived). That is over the 70-minute aim and the 90
+minutes that the project allows, and within the 120-minute limit by 13
+minutes. The runner's record of each row's CPU time (``dv/test_times.txt``)
+gives about the same total for the rows, so the rows and not the load set
+the time. An earlier run of commit c2a868f took 114 minutes, 16 of them in
+``make mutants``, where the mutant M52 ran the streamed expander test for 517
+CPU-seconds until its hang bound. That bound is now 4,000,000 cycles instead
+of 200,000,000, and M52 is killed in 23.
 
-.. list-table:: ``.ci/run`` on commit c2a868f, two cores
+.. list-table:: ``.ci/run`` on commit 873b8d9, two cores
    :header-rows: 1
 
    * - Step
      - Wall time
      - CPU-seconds
    * - ``make lint``
-     - 18 s
-     - 25
+     - 15 s
+     - 21
    * - ``make test``
-     - 5,751 s
-     - 11,458
+     - 5,579 s
+     - 11,150
    * - ``make elab``
      - 2 s
      - 2
    * - ``make formal``
-     - 104 s
-     - 204
+     - 85 s
+     - 166
    * - ``make mutants``
-     - 955 s
-     - 1,883
+     - 720 s
+     - 1,439
    * - Whole run
-     - 6,865 s
-     - 13,572
+     - 6,431 s
+     - 12,778
 
 The register port's reset change was closed without a complete run on two
 cores. Its run of commit 7dc7f58 shared the machine with the closure's

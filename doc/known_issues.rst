@@ -175,18 +175,17 @@ Weaknesses
 ----------
 
 * CI takes longer than the project allows on two cores. The run of
-  ``.ci/run`` on commit c2a868f, pinned to two cores of the build machine
-  with its other six cores busy with pinned closure jobs, passed in 114
-  minutes (``make test`` 96 minutes and 11,458 CPU-seconds, ``make mutants``
-  16 minutes), against the 90 minutes allowed and the 70 aimed at, and 6
+  ``.ci/run`` on commit 873b8d9, pinned to two cores of the build machine
+  while other pinned jobs used its other cores, passed in 107 minutes
+  (``make test`` 93 minutes and 11,150 CPU-seconds, ``make mutants`` 12
+  minutes), against the 90 minutes allowed and the 70 aimed at, and 13
   minutes inside the 120-minute limit. The rows' CPU times agree with the
-  runner's record, so the load on the other cores is not the cause. The
-  commits after it shorten the mutant run by about four minutes (the
-  streamed expander test's hang bound) and add no row. No row was moved out
-  of CI for this, because no cheaper CI row runs the same test for the large
-  ones (top-spill_special, top-spill_outputs, top-red-all_limbs and the
-  aim rows). A two-core machine as slow as this one could pass the limit
-  with the next rows.
+  runner's record, so the load on the other cores is not the cause. The one
+  cut made (the streamed expander test's hang bound, which took four minutes
+  off the mutant run) is not enough. No row was moved out of CI, because no
+  cheaper CI row runs the same test for the large ones (top-spill_special,
+  top-spill_outputs, top-red-all_limbs and the aim rows). A two-core machine
+  as slow as this one could pass the limit with the next rows.
 
 * ``make coverage`` no longer runs in CI, which took 62 minutes on two
   cores on commit f3d17c3 (implementation document, section "Continuous
