@@ -98,29 +98,21 @@ module tb;
     if (rst_n && uop.retire_valid && !uop.busy) $error("ntt: retire while not busy");
   end
 
-  // First read of each micro-op, which follows the prime switch
+  // First read of each micro-op, which follows the prime switch, and the
+  // cycles without a read request between its first and last read. A trailing
+  // run counts only once another read follows it.
   longint unsigned first_read_cycle;
   bit              read_seen;
-
-  always @(posedge clk) begin
-    if (spad_rd.req_valid && spad_rd.req_ready && !read_seen) begin
-      first_read_cycle = cycle;
-      read_seen = 1'b1;
-    end
-  end
-
-  // Cycles without a read request between the first and the last read of a
-  // micro-op. A trailing run counts only once another read follows it.
-  int unsigned     reads_taken;
   int unsigned     idle_run;
   int unsigned     read_gaps;
 
   always @(posedge clk) begin
     if (spad_rd.req_valid && spad_rd.req_ready) begin
-      if (reads_taken != 0) read_gaps += idle_run;
-      idle_run = 0;
-      reads_taken++;
-    end else if (reads_taken != 0 && !spad_rd.req_valid) begin
+      if (!read_seen) first_read_cycle = cycle;
+      else read_gaps += idle_run;
+      read_seen = 1'b1;
+      idle_run  = 0;
+    end else if (read_seen && !spad_rd.req_valid) begin
       idle_run++;
     end
   end
@@ -202,7 +194,6 @@ module tb;
     do @(posedge clk); while (!uop.ready);
     start_cycle = cycle;
     read_seen   = 1'b0;
-    reads_taken = 0;
     idle_run    = 0;
     read_gaps   = 0;
     uop.valid <= 1'b0;
