@@ -10,6 +10,7 @@ module snk_seq_overlap
     input logic rst_n,
 
     input logic                start,
+    input logic                stop,
     input logic [AxiAddrW-1:0] in_addr,
     input logic [AxiAddrW-1:0] out_addr,
     input logic [AxiAddrW-1:0] out_stride,
@@ -46,6 +47,8 @@ module snk_seq_overlap
         address <= out_addr;
         meets <= 1'b0;
         meets_elsewhere <= 1'b0;
+      end else if (stop) begin
+        busy <= 1'b0;
       end else if (busy) begin
         index   <= index + 1'b1;
         address <= address + out_stride;

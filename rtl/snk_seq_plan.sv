@@ -16,6 +16,7 @@ module snk_seq_plan
 
     // Call shape, stable from start to done
     input logic              start,
+    input logic              stop,
     input logic [ LogNW-1:0] log_n,
     input logic [CountW-1:0] num_q,
     input logic [CountW-1:0] num_special,
@@ -555,6 +556,12 @@ module snk_seq_plan
       endcase
       if (done) begin
         done <= 1'b0;
+      end
+
+      // A stopped call leaves no walk behind for the next call's start to meet
+      if (stop) begin
+        state <= PlanIdle;
+        done  <= 1'b0;
       end
     end
   end

@@ -126,6 +126,7 @@ module tb_plan;
         .clk                  (clk),
         .rst_n                (rst_n),
         .start                (start[b]),
+        .stop                 (1'b0),
         .log_n                (log_n),
         .num_q                (num_q),
         .num_special          (num_special),
