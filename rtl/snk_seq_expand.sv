@@ -89,6 +89,7 @@ module snk_seq_expand
       .clk            (clk),
       .rst_n          (rst_n),
       .start          (walk_start),
+      .stop           (stop_pending),
       .desc           (desc),
       .log_n          (cfg.log_n),
       .level          (layer_level),

@@ -15,6 +15,7 @@ module snk_seq_layer
 
     // Geometry of one job
     input  logic              start,
+    input  logic              stop,
     // Tag, flags other than DEPTHWISE, and the addresses of other units
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [ DescW-1:0] desc,
@@ -268,6 +269,12 @@ module snk_seq_layer
 
         default: geo_state <= GeoIdle;
       endcase
+
+      // A stopped job leaves no geometry walk or late ready for the next job to meet
+      if (stop) begin
+        geo_state <= GeoIdle;
+        ready <= 1'b0;
+      end
     end
   end
 

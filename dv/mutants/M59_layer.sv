@@ -8,6 +8,7 @@ module m59_layer
     input logic rst_n,
 
     input  logic                start,
+    input  logic                stop,
     input  logic [   DescW-1:0] desc,
     input  logic [   LogNW-1:0] log_n,
     input  logic [  CountW-1:0] level,
@@ -48,6 +49,7 @@ module m59_layer
       .clk            (clk),
       .rst_n          (rst_n && started),
       .start          (start),
+      .stop           (stop),
       .desc           (desc),
       .log_n          (log_n),
       .level          (level),
