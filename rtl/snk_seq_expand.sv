@@ -295,11 +295,13 @@ module snk_seq_expand
       .base_row             (base_row)
   );
 
+  // The scan also ends at the plan's done, after which nothing reads it,
+  // because a call that fails its capacity check ends the job without a stop
   snk_seq_overlap u_overlap (
       .clk            (clk),
       .rst_n          (rst_n),
       .start          (plan_start),
-      .stop           (stop_pending),
+      .stop           (stop_pending || plan_done),
       .in_addr        (cfg.ct_in_addr),
       .out_addr       (cfg.ct_out_addr),
       .out_stride     (cfg.out_stride),
