@@ -143,6 +143,63 @@ module snk_expand_chk
                    !snk_seq_expand.input_meets && !snk_seq_expand.input_meets_elsewhere)
   else $error("overlap scan reports before its first start");
 
+  // Machines of a job: none runs on past the job's done, each starts only from
+  // idle, and each done meets the state that waits for it
+  logic plan_idle;
+  logic scan_idle;
+  logic geometry_idle;
+  logic power_idle;
+  logic setup_idle;
+  logic sizes_idle;
+
+  // Idle is the first state of each machine. It is named by first() on the
+  // state itself, because Verilator faults on another module's enum constants.
+  assign plan_idle = snk_seq_expand.u_plan.state == snk_seq_expand.u_plan.state.first() &&
+      !snk_seq_expand.plan_done;
+  assign scan_idle = !snk_seq_expand.u_overlap.busy;
+  assign geometry_idle =
+      snk_seq_expand.u_layer.geo_state == snk_seq_expand.u_layer.geo_state.first() &&
+      !snk_seq_expand.walk_ready;
+  assign power_idle = snk_seq_expand.u_layer.pow_state == snk_seq_expand.u_layer.pow_state.first();
+  assign setup_idle = snk_seq_expand.u_setup.state == SuIdle && !snk_seq_expand.setup_done;
+  assign sizes_idle =
+      snk_seq_expand.u_setup.u_sizes.state == snk_seq_expand.u_setup.u_sizes.state.first();
+
+  assert property (job_done_valid |-> plan_idle && scan_idle)
+  else $error("plan walk or overlap scan running at job done");
+
+  assert property (job_done_valid |-> geometry_idle && power_idle)
+  else $error("layer geometry or Galois power running at job done");
+
+  assert property (job_done_valid |-> setup_idle && sizes_idle)
+  else $error("setup walk running at job done");
+
+  assert property (snk_seq_expand.plan_start |-> plan_idle && scan_idle)
+  else $error("plan started while a walk or scan runs");
+
+  assert property (snk_seq_expand.walk_start |-> geometry_idle)
+  else $error("layer geometry started while it runs");
+
+  assert property (snk_seq_expand.setup_start || call_start |-> setup_idle)
+  else $error("setup started while it runs");
+
+  assert property (snk_seq_expand.u_setup.sizes_start |-> sizes_idle)
+  else $error("job sizes started while they run");
+
+  // The power machine runs only while the setup waits for its answer
+  assert property (!expect_request |-> power_idle)
+  else $error("Galois power running without a request");
+
+  assert property (snk_seq_expand.plan_done |-> snk_seq_expand.state == ExPlan)
+  else $error("plan done outside ExPlan");
+
+  assert property (snk_seq_expand.walk_ready |-> snk_seq_expand.state == ExLayer)
+  else $error("layer geometry ready outside ExLayer");
+
+  assert property (snk_seq_expand.setup_done |->
+                   snk_seq_expand.state == ExSetup || snk_seq_expand.state == ExCallSetup)
+  else $error("setup done outside a setup state");
+
   // Modes worth seeing
   c_mode_flush :
   cover property (flush);
