@@ -1253,6 +1253,14 @@ way the expander takes a setup read's error from the cycle after its beat.
 The first of an error and an abort to reach the expander gives the job's
 code, so an abort written after a job has failed does not hide the failure.
 
+The expander's own walks end with the job. A stop returns the plan walk, the
+overlap scan and the layer geometry to idle in the cycle in which the
+expander leaves the state that waits for them, and the overlap scan also
+ends at the plan's done. The setup is never cut short within a read: it ends
+at the next read boundary, and the expander waits for it. When a completion
+is reported, no walk of the expander is left running, and the next job's
+start or the next call's start always finds each walk idle.
+
 When a job stops, the sequencer drops its pending micro-ops and raises flush
 to the units. A unit may end its current micro-op early but retires it
 exactly once. A micro-op that was already in a unit's issue slot when the
