@@ -1,4 +1,5 @@
-// Assertions on the tensor step and the relinearization term of a resident or spilled MUL
+// Assertions on the limb loop and its rotation loop, and on the tensor step and
+// the relinearization term of a resident or spilled MUL
 module snk_ks_chk
   import snk_pkg::*;
   import snk_seq_expand_pkg::*;
@@ -7,14 +8,18 @@ module snk_ks_chk
     input logic rst_n,
     input logic clear,
 
-    input job_cfg_t               cfg,
-    input ks_state_e              state,
-    input logic      [       2:0] step,
-    input logic      [CountW-1:0] index,
-    input logic                   special,
-    input logic                   emit_valid,
-    input logic                   emit_ready,
-    input emit_t                  emit
+    input job_cfg_t                 cfg,
+    input ks_state_e                state,
+    input logic                     start,
+    input logic                     rot_start,
+    input logic                     rot_idle,
+    input logic      [AxiAddrW-1:0] next_output_step,
+    input logic      [         2:0] step,
+    input logic      [  CountW-1:0] index,
+    input logic                     special,
+    input logic                     emit_valid,
+    input logic                     emit_ready,
+    input emit_t                    emit
 );
 
   uop_t uop;
@@ -44,6 +49,24 @@ module snk_ks_chk
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n || clear);
+
+  // Starts, stops, and the rotation loop held inside its limb
+  assert property (start |-> state == KsIdle)
+  else $error("key switch started while running");
+
+  assert property (rot_start |-> rot_idle)
+  else $error("rotation loop started while running");
+
+  assert property (!rot_idle |-> state == KsRot)
+  else $error("rotation loop running outside the rotations of a limb");
+
+  assert property (@(posedge clk) disable iff (!rst_n) clear |=> state == KsIdle && rot_idle)
+  else $error("key switch still running after the stop's clear");
+
+  // The registered output step is read only once it holds the call's fields
+  assert property (state == KsFinish || state == KsWeight |->
+                   next_output_step == cfg.out_stride - cfg.out_poly_bytes)
+  else $error("output step read before it settled");
 
   // Load phase of a MUL
   assert property (cfg.mul && state == KsLoadCt && emit_valid && !emit_ready && !clear |=>
@@ -111,15 +134,19 @@ module snk_ks_chk
 endmodule
 
 bind snk_ks snk_ks_chk u_ks_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .clear     (clear),
-    .cfg       (cfg),
-    .state     (state),
-    .step      (step),
-    .index     (index),
-    .special   (special),
-    .emit_valid(emit_valid),
-    .emit_ready(emit_ready),
-    .emit      (emit)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .clear           (clear),
+    .cfg             (cfg),
+    .state           (state),
+    .start           (start),
+    .rot_start       (rot_start),
+    .rot_idle        (u_rot.state == u_rot.RotIdle),
+    .next_output_step(next_output_step),
+    .step            (step),
+    .index           (index),
+    .special         (special),
+    .emit_valid      (emit_valid),
+    .emit_ready      (emit_ready),
+    .emit            (emit)
 );

@@ -7,12 +7,23 @@ module snk_seq_mul_chk
     input logic rst_n,
     input logic clear,
 
-    input logic  start,
-    input logic  done,
-    input logic  idle,
+    input job_cfg_t cfg,
+
+    input logic start,
+    input logic done,
+    input logic idle,
+
     input logic  emit_valid,
     input logic  emit_ready,
-    input emit_t emit
+    input emit_t emit,
+
+    // Registered addresses and the bases they are formed from
+    input logic [AxiAddrW-1:0] a_base,
+    input logic [AxiAddrW-1:0] b_base,
+    input logic [AxiAddrW-1:0] a1_addr,
+    input logic [AxiAddrW-1:0] b1_addr,
+    input logic [AxiAddrW-1:0] d1_addr,
+    input logic [AxiAddrW-1:0] d2_addr
 );
 
   uop_t uop;
@@ -39,6 +50,16 @@ module snk_seq_mul_chk
 
   assert property (idle |-> !emit_valid)
   else $error("pre-pass micro-op offered while idle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) clear |=> idle)
+  else $error("pre-pass still running after the stop's clear");
+
+  // The registered addresses hold the call's fields whenever a step may read them
+  assert property (!idle |-> a1_addr == a_base + cfg.a_poly_bytes &&
+                   b1_addr == b_base + cfg.b_poly_bytes &&
+                   d2_addr == cfg.ws_mul_addr + cfg.out_poly_bytes &&
+                   d1_addr == cfg.ws_mul_addr + (cfg.out_poly_bytes << 1))
+  else $error("pre-pass address read before it settled");
 
   // Operand shapes of the tensor step
   assert property (emit_valid && uop.unit == UNIT_LANES |-> (uop.op == LOP_TENSOR0 ||
@@ -73,9 +94,16 @@ bind snk_seq_mul snk_seq_mul_chk u_seq_mul_chk (
     .clk       (clk),
     .rst_n     (rst_n),
     .clear     (clear),
+    .cfg       (cfg),
     .start     (start),
     .done      (done),
     .idle      (state == MlIdle),
+    .a_base    (a_base),
+    .b_base    (b_base),
+    .a1_addr   (a1_addr),
+    .b1_addr   (b1_addr),
+    .d1_addr   (d1_addr),
+    .d2_addr   (d2_addr),
     .emit_valid(emit_valid),
     .emit_ready(emit_ready),
     .emit      (emit)

@@ -25,7 +25,9 @@ rtl/snk_seq_expand_sizes.sv
 rtl/snk_seq_expand_setup.sv
 rtl/snk_seq_expand_call.sv
 rtl/snk_seq_expand.sv
+rtl/chk/snk_expand_call_chk.sv
 rtl/chk/snk_expand_chk.sv
 rtl/chk/snk_ks_chk.sv
+rtl/chk/snk_ks_stream_chk.sv
 rtl/chk/snk_seq_mul_chk.sv
 dv/unit/expand/tb_expand.sv
