@@ -1,11 +1,12 @@
-// Assertions on the sequencer's dispatcher: region ordering, queues, retire and clock enables
+// Assertions on the dispatcher: region ordering, queues, retire, clock enables and idle state
 module snk_seq_chk
   import snk_pkg::*;
 #(
     parameter int unsigned BANKS = DefaultBanks,
     parameter int unsigned BANK_ROWS = DefaultBankRows,
     parameter int unsigned QUEUE_DEPTH = 8,
-    parameter int unsigned INFLIGHT_DEPTH = 4
+    parameter int unsigned INFLIGHT_DEPTH = 4,
+    localparam int unsigned UnitW = clog2_min1(NumUnits)
 ) (
     input logic clk,
     input logic rst_n,
@@ -35,7 +36,16 @@ module snk_seq_chk
     input logic flushing,
     input logic sb_clear,
     input logic drained,
-    input logic err_valid
+    input logic err_valid,
+    input logic [1:0] transfer_error,
+
+    input logic [  NumUnits-1:0] head_valid,
+    input logic [  NumUnits-1:0] prime_valid,
+    input logic                  read_pending,
+    input logic [     UnitW-1:0] read_unit,
+    input logic                  counts_balanced,
+    input logic                  counts_clear,
+    input logic [NumRegions-1:0] region_live
 );
 
   // Program-order record of every micro-op that entered and has not retired
@@ -280,6 +290,40 @@ module snk_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n) sb_clear |-> model_empty)
   else $error("snk_seq_chk: scoreboard cleared with micro-ops outstanding");
 
+  // Idle and flushed state. The expander completes a job once it sees the core
+  // idle, and a plain job stopped before its first micro-op completes with no
+  // flush at all, so whatever is left here meets the next job's first micro-ops.
+  assert property (@(posedge clk) disable iff (!rst_n) drained |-> model_empty && slot_valid == '0)
+  else $error("snk_seq_chk: core idle with a micro-op outstanding");
+
+  assert property (@(posedge clk) disable iff (!rst_n) drained && !flushing |-> counts_balanced)
+  else $error("snk_seq_chk: core idle with region accesses entered but never retired");
+
+  assert property (@(posedge clk) disable iff (!rst_n) flushing && drained && !flush |=> !flushing)
+  else $error("snk_seq_chk: flush still held after the core drained");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      flushing
+  ) |-> counts_clear && region_live == '0 && !err_valid && model_empty)
+  else $error("snk_seq_chk: flush ended with regions, counts or an error notice left");
+
+  // A prime fetched or being read belongs to a queue head, so no queue that
+  // empties keeps one for the next micro-op of its unit
+  for (genvar u = 0; u < NumUnits; u++) begin : g_prime
+    assert property (@(posedge clk) disable iff (!rst_n) prime_valid[u] |-> head_valid[u])
+    else $error("snk_seq_chk: unit %0d holds a fetched prime with an empty queue", u);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) read_pending |-> head_valid[read_unit])
+  else $error("snk_seq_chk: prime read for an empty queue");
+
+  // A mover error must reach the notice while the core is still busy. The
+  // expander ends a job that it sees idle before the notice, with no flush to
+  // clear it, and the notice would then stop the next job in its setup.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      transfer_error != '0 |=> !drained || flushing)
+  else $error("snk_seq_chk: mover error reported with the core idle");
+
   // Cover points of the test plan
   logic    [  NumUnits-1:0] war_hazard;
   logic    [NumRegions-1:0] rmw_regions;
@@ -366,5 +410,15 @@ bind snk_seq_dispatch snk_seq_chk #(
     .flushing(flushing),
     .sb_clear(sb_clear),
     .drained(drained),
-    .err_valid(seq.err_valid)
+    .err_valid(seq.err_valid),
+    .transfer_error(transfer_error),
+    .head_valid(head_valid),
+    .prime_valid(prime_valid),
+    .read_pending(read_pending),
+    .read_unit(read_unit),
+    .counts_balanced((u_scoreboard.writes_entered == u_scoreboard.writes_retired) &&
+                     (u_scoreboard.reads_entered == u_scoreboard.reads_retired)),
+    .counts_clear((u_scoreboard.writes_entered == '0) && (u_scoreboard.reads_entered == '0) &&
+                  (u_scoreboard.writes_retired == '0) && (u_scoreboard.reads_retired == '0)),
+    .region_live(region_live)
 );
