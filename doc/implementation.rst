@@ -1881,6 +1881,87 @@ step given.
      - ready bound, step 17
      - a_ready_after_pop
 
+Plan proof
+----------
+
+The plan walk and the overlap scan of one call have a proof in ``make
+formal`` (job ``seq_plan``), on the reduced build. The harness wires both to
+one start and one stop, as the expander does, and keeps its own record of
+the call. A start marks the call pending, and a stop or the plan's done ends
+it. The call's shape is free within its field widths. We assume only what
+the expander guarantees: a start comes when no call is pending (the cycle of
+the plan's done included) and never with a stop, and the shape holds from
+the start until the plan and the scan have both answered or the call is
+stopped. That the plan is idle at a start is asserted, not assumed, because
+a stop that leaves the walk running breaks exactly that.
+
+.. list-table:: Properties of the plan proof
+   :header-rows: 1
+   :widths: 75 25
+
+   * - Property
+     - Result
+   * - In the cycle after a stop the plan is idle with done low, and the scan
+       is not busy
+     - unbounded
+   * - The plan's done comes only while a call is pending, so only for a call
+       started since the last stop, and once per start
+     - unbounded
+   * - A start finds the plan idle, and the plan walks in the next cycle
+     - unbounded
+   * - Done comes at most 4,809 cycles after the start
+     - unbounded
+   * - The scan's done is low from its start to its end, and the end comes
+       within the call's output count (128 cycles for a count of 0)
+     - unbounded
+   * - Covers: a resident plan, a plan that does not fit, a done for a call
+       started after a stop, and a streamed plan through the products
+     - reached at steps 19, 19, 21 and 42
+
+The cycle bound is the longest walk that 7-bit counts allow. It is the
+resident, spilled and spilled-output trials (17 cycles each, 16 walk steps
+and the check), 128 search trials, two divisions of up to 128 rounds, 128
+extra trials of 18 cycles, the final trial, the products, the limbs and the
+done cycle. A real streamed call takes about 180 to 260 cycles. To close the
+induction, the harness works out an upper bound on the cycles left from the
+plan's state, walk step, trial kind, trial size, extra count and the
+divisions' running sum, and takes the larger of that and the scan's
+remaining outputs while the products wait for the scan. Every cycle lowers
+it by at least one, so the cycles since the start plus the cycles left never
+pass 4,809. The other invariants tie the plan's state to the record (a
+pending call is walking or has just raised done, and with none pending the
+plan is idle with done low), keep the walk step below 16, and hold the
+search and division counters where none can wrap.
+
+On commit 301a3ad, ``make formal-seq_plan`` took 2 s for the proof and 46 s
+for the covers, one after the other on one core of a loaded 8-core machine.
+
+Each fault below was planted in a copy of the RTL. The faults that end the
+walk too early give counterexamples in a bounded run of 25 cycles. The
+faults that lengthen the walk have none that short, and the proof fails
+its induction step on them, which ``make formal`` counts as a failure.
+
+.. list-table:: Planted faults
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Fault
+     - Result
+   * - The plan and the scan without their stop input, as before the stop
+       was added
+     - done only while pending, step 19 (with only that check kept); idle
+       after a stop, step 3
+   * - A stop returns the plan to idle but leaves done as it was
+     - done low after a stop and done only while pending, step 19
+   * - A stop leaves the scan busy
+     - scan idle after a stop, step 3
+   * - The products never see the scan's done
+     - induction fails on the cycle bound
+   * - A division does not add to its running sum
+     - induction fails on the division invariant
+   * - An extra trial that fits does not move to the next extra
+     - induction fails on the cycle bound
+
 Checks of the streamed placement
 --------------------------------
 

@@ -328,6 +328,12 @@ Weaknesses
   after 2 cycles and a write port that is always ready. The cycle bound has no
   assertion in the lanes' checker, because in the engine it depends on the
   scratchpad's read latency.
+* The plan proof covers the plan walk and the overlap scan alone. It
+  assumes the expander's side of their handshake (a start only when no call
+  is pending and never with a stop, and the shape held until both answer),
+  and nothing checks that the expander keeps it. Its properties are not yet
+  concurrent assertions in the expander's checker, so no simulation runs
+  them.
 * The lanes' row queue proof is bounded to 16 cycles on a 4-bit, 8-entry
   instance.
 * The scratchpad proof's ready task is bounded to 28 cycles at 4 ports,
