@@ -42,6 +42,7 @@
 `include "test_abort_ntt.svh"
 `include "test_stop_sweep.svh"
 `include "test_abort_ntt_grow.svh"
+`include "test_abort_place.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -126,6 +127,7 @@
       "abort_ntt": test_abort_ntt();
       "stop_sweep": test_stop_sweep();
       "abort_ntt_grow": test_abort_ntt_grow();
+      "abort_place": test_abort_place();
       default: fail("tb", $sformatf("no test named %s", name));
     endcase
   endtask
