@@ -35,6 +35,7 @@
 `include "test_layer_edges.svh"
 `include "test_meet.svh"
 `include "test_conv_calls.svh"
+`include "test_abort_place_calls.svh"
 `include "test_outcomes.svh"
 `include "test_streamed.svh"
 `include "test_spill.svh"
@@ -94,6 +95,7 @@
       "stop_pairs": test_stop_pairs();
       "irq_meet": test_irq_meet();
       "abort_calls": test_abort_calls();
+      "abort_place_calls": test_abort_place_calls();
       "weight_headers": test_weight_headers();
       "level_keydir": test_level_keydir();
       "record_irq": test_record_irq();
