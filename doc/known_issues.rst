@@ -328,12 +328,10 @@ Weaknesses
   after 2 cycles and a write port that is always ready. The cycle bound has no
   assertion in the lanes' checker, because in the engine it depends on the
   scratchpad's read latency.
-* The plan proof covers the plan walk and the overlap scan alone. It
-  assumes the expander's side of their handshake (a start only when no call
-  is pending and never with a stop, and the shape held until both answer),
-  and nothing checks that the expander keeps it. Its properties are not yet
-  concurrent assertions in the expander's checker, so no simulation runs
-  them.
+* The plan proof covers the plan walk and the overlap scan alone. The
+  expander's side of their handshake (a start only from idle and never with
+  a stop, and the shape held during the walk) is checked by assertions in
+  the expander's checker, in simulation only.
 * The lanes' row queue proof is bounded to 16 cycles on a 4-bit, 8-entry
   instance.
 * The scratchpad proof's ready task is bounded to 28 cycles at 4 ports,
@@ -491,16 +489,12 @@ Weaknesses
   engine's activity term does not count the port queues. The rows land once
   the clock runs again, so no failing case is known, but no test makes the
   race.
-* After a stop that meets the expander in its plan walk, the walk runs on to
-  its end, and a new plan start is ignored until then. Only the length of
-  the abort, halt, CLEAR_ERROR, fetch and setup steps before the next job
-  makes this safe, and no test stops a job in that state and starts the next
-  one at once.
 * The dispatcher clears a unit's error notice with the scoreboard at the end
   of a flush, which relies on the mover's busy covering every response still
-  owed. This was shown for loads by reading the RTL and in the mover's flush
-  sweep. For stores it was not read through, and the write-error points of
-  top-stop_sweep are the only check.
+  owed. This was shown for loads and stores by reading the RTL (a store
+  stays busy while a slot is not retired and, during a flush, while a write
+  response is owed) and for loads in the mover's flush sweep. For stores the
+  write-error points of top-stop_sweep are the only test.
 * The testbench's power monitor counts a bank that is awake only for rows
   queued in a scratchpad port after a stop as awake without live data. The
   engine's own counter (PERF_DEAD_BANKS) does not, as the interface document

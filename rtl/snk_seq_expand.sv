@@ -538,14 +538,15 @@ module snk_seq_expand
           end
         end
 
-        // The core must have seen the last micro-op before its idle counts
+        // The core must have seen the last micro-op before its idle counts. An
+        // error raised with the last retire still needs the flush to clear it.
         ExDrain: begin
           if (stop_pending) begin
             state <= ExStop;
           end else if (emit_empty) begin
             if (wait_count != 2'd3) begin
               wait_count <= wait_count + 1'b1;
-            end else if (seq.idle) begin
+            end else if (seq.idle && !seq.err_valid) begin
               state <= ExDone;
             end
           end

@@ -200,6 +200,40 @@ module snk_expand_chk
                    snk_seq_expand.state == ExSetup || snk_seq_expand.state == ExCallSetup)
   else $error("setup done outside a setup state");
 
+  // The plan proof's properties and the handshake it assumes
+  logic [12:0] plan_cycles;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || snk_seq_expand.plan_start) begin
+      plan_cycles <= '0;
+    end else if (!plan_idle && plan_cycles != '1) begin
+      plan_cycles <= plan_cycles + 1'b1;
+    end
+  end
+
+  assert property (snk_seq_expand.stop_pending |=> plan_idle && scan_idle)
+  else $error("plan walk or overlap scan running the cycle after a stop");
+
+  assert property (snk_seq_expand.u_overlap.busy |-> !snk_seq_expand.overlap_done)
+  else $error("overlap scan done while it runs");
+
+  assert property (snk_seq_expand.plan_start |-> !snk_seq_expand.stop_pending)
+  else $error("plan started with a stop");
+
+  assert property (!plan_idle |-> plan_cycles <= 13'd4809)
+  else $error("plan walk longer than 4,809 cycles");
+
+  assert property (snk_seq_expand.state == ExPlan && $past(snk_seq_expand.state) == ExPlan |->
+                   $stable(snk_seq_expand.cfg) && $stable(snk_seq_expand.packed_tables))
+  else $error("call shape changed during the plan walk");
+
+  // A unit error is cleared only by a flush, so no job may end with it raised
+  assert property (job_done_valid |-> !snk_seq_expand.seq.err_valid)
+  else $error("job done with a unit error still raised");
+
+  assert property (!(snk_seq_expand.setup_dir_en && snk_seq_expand.ks_dir_read))
+  else $error("setup and key switch meet on the key directory");
+
   // Modes worth seeing
   c_mode_flush :
   cover property (flush);
