@@ -7,6 +7,8 @@ module tb_plan;
   localparam int unsigned RandomCases = 400;
   localparam int unsigned MaxPlanCycles = 2000;
   localparam int unsigned MaxTrials = 256;
+  localparam int unsigned StopCases = 40;
+  localparam int unsigned MaxDraws = 20000;
 
   // Try kinds as the plan and the reference number them
   localparam int TryResident = 0;
@@ -94,6 +96,7 @@ module tb_plan;
   localparam int BuildRows[NumBuilds] = '{512, 4096};
 
   logic                start       [NumBuilds];
+  logic                stop        [NumBuilds];
   logic                done        [NumBuilds];
   logic                fits        [NumBuilds];
   logic                spill       [NumBuilds];
@@ -126,7 +129,7 @@ module tb_plan;
         .clk                  (clk),
         .rst_n                (rst_n),
         .start                (start[b]),
-        .stop                 (1'b0),
+        .stop                 (stop[b]),
         .log_n                (log_n),
         .num_q                (num_q),
         .num_special          (num_special),
@@ -172,6 +175,7 @@ module tb_plan;
   int errors = 0;
   int cases_run = 0;
   int max_cycles = 0;
+  int walk_cycles = 0;
 
   // Walks of the running case as the plan made them
   int got_kind[MaxTrials];
@@ -209,34 +213,35 @@ module tb_plan;
 
   shape_t shape;
 
-  task automatic run_plan(input shape_t s, input int overlap_delay);
-    int a, d, b, cycles;
-    b = s.build;
+  // Call shape onto the plan inputs
+  task automatic drive_shape(input shape_t s);
+    int a, d;
     a = (s.top + s.dnum - 1) / s.dnum;
     d = (s.n + a - 1) / a;
-    log_n = LogNW'(s.log_n);
-    num_q = CountW'(s.n);
-    num_special = CountW'(s.k);
-    alpha = CountW'(a);
-    digits = CountW'(d);
-    outputs = CountW'(s.outputs);
-    after = s.outputs > s.rotations;
-    inner_outputs = CountW'(s.outputs > s.rotations ? s.rotations : s.outputs);
-    unit_weight = s.unit_weight != 0;
-    ring_set_slots = CountW'(2 * d + ((s.outputs > s.rotations || s.unit_weight != 0) ? 0 :
-                                      s.outputs));
-    rescale = s.rescale != 0;
-    packed_tables = s.tables_packed != 0;
-    keyed = s.keyed != 0;
-    input_meets = s.meets != 0;
-    input_meets_elsewhere = s.meets_elsewhere != 0;
-    mul = s.mul != 0;
-    overlap_done = 1'b0;
+    log_n <= LogNW'(s.log_n);
+    num_q <= CountW'(s.n);
+    num_special <= CountW'(s.k);
+    alpha <= CountW'(a);
+    digits <= CountW'(d);
+    outputs <= CountW'(s.outputs);
+    after <= s.outputs > s.rotations;
+    inner_outputs <= CountW'(s.outputs > s.rotations ? s.rotations : s.outputs);
+    unit_weight <= s.unit_weight != 0;
+    ring_set_slots <= CountW'(2 * d + ((s.outputs > s.rotations || s.unit_weight != 0) ? 0 :
+                                       s.outputs));
+    rescale <= s.rescale != 0;
+    packed_tables <= s.tables_packed != 0;
+    keyed <= s.keyed != 0;
+    input_meets <= s.meets != 0;
+    input_meets_elsewhere <= s.meets_elsewhere != 0;
+    mul <= s.mul != 0;
+    overlap_done <= 1'b0;
+  endtask
+
+  // Walks of a plan whose start was taken at the last edge, up to its done
+  task automatic capture_walk(input int b, input int overlap_delay);
+    int cycles;
     got_count = 0;
-    @(posedge clk);
-    start[b] <= 1'b1;
-    @(posedge clk);
-    start[b] <= 1'b0;
     cycles = 0;
     while (!done[b] && cycles < 4 * MaxPlanCycles) begin
       if (cycles >= overlap_delay) overlap_done <= 1'b1;
@@ -254,8 +259,18 @@ module tb_plan;
     end
     if (!done[b]) fail("no done");
     if (cycles > max_cycles) max_cycles = cycles;
+    walk_cycles = cycles;
     if (cycles > MaxPlanCycles + overlap_delay) fail($sformatf("plan took %0d cycles", cycles));
     cases_run++;
+  endtask
+
+  task automatic run_plan(input shape_t s, input int overlap_delay);
+    drive_shape(s);
+    @(posedge clk);
+    start[s.build] <= 1'b1;
+    @(posedge clk);
+    start[s.build] <= 1'b0;
+    capture_walk(s.build, overlap_delay);
   endtask
 
   // The plan's walks and result against the reference
@@ -625,25 +640,52 @@ module tb_plan;
     run_stated("MUL at 2^15 with a short digit", make_mul(0, 15, 10, 12, 4, 3, 1, 0));
   endtask
 
+  // Random shapes within the ranges
+  function automatic shape_t draw_shape();
+    shape_t s;
+    s.build = $urandom_range(3) == 0 ? 1 : 0;
+    s.log_n = s.build == 1 ? 12 : 12 + $urandom_range(4);
+    s.top = 1 + $urandom_range(31);
+    s.n = 1 + $urandom_range(s.top - 1);
+    s.k = 1 + $urandom_range(11);
+    s.dnum = 1 + $urandom_range(s.top < 4 ? s.top - 1 : 3);
+    s.rotations = 1 + $urandom_range($urandom_range(1) ? 63 : 9);
+    s.outputs = 1 + $urandom_range($urandom_range(1) ? 63 : 9);
+    s.unit_weight = $urandom_range(3) == 0;
+    s.rescale = $urandom_range(1);
+    s.keyed = $urandom_range(4) != 0;
+    s.tables_packed = $urandom_range(2) != 0;
+    s.meets = $urandom_range(1);
+    s.meets_elsewhere = s.meets && $urandom_range(1);
+    s.mul = 0;
+    return s;
+  endfunction
+
+  function automatic shape_t draw_mul();
+    shape_t s;
+    s.build = $urandom_range(3) == 0 ? 1 : 0;
+    s.log_n = s.build == 1 ? 12 : 12 + $urandom_range(4);
+    s.top = 1 + $urandom_range(31);
+    s.n = 1 + $urandom_range(s.top - 1);
+    s.k = 1 + $urandom_range(11);
+    s.dnum = 1 + $urandom_range(s.top < 4 ? s.top - 1 : 3);
+    s.rotations = 1;
+    s.outputs = 1;
+    s.unit_weight = 1;
+    s.rescale = $urandom_range(1);
+    s.keyed = 1;
+    s.tables_packed = $urandom_range(2) != 0;
+    s.meets = $urandom_range(1);
+    s.meets_elsewhere = s.meets && $urandom_range(1);
+    s.mul = 1;
+    return s;
+  endfunction
+
   // Random MUL calls, drawn after the other random cases
   task automatic random_mul_cases();
     shape_t s;
     for (int c = 0; c < RandomCases / 4; c++) begin
-      s.build = $urandom_range(3) == 0 ? 1 : 0;
-      s.log_n = s.build == 1 ? 12 : 12 + $urandom_range(4);
-      s.top = 1 + $urandom_range(31);
-      s.n = 1 + $urandom_range(s.top - 1);
-      s.k = 1 + $urandom_range(11);
-      s.dnum = 1 + $urandom_range(s.top < 4 ? s.top - 1 : 3);
-      s.rotations = 1;
-      s.outputs = 1;
-      s.unit_weight = 1;
-      s.rescale = $urandom_range(1);
-      s.keyed = 1;
-      s.tables_packed = $urandom_range(2) != 0;
-      s.meets = $urandom_range(1);
-      s.meets_elsewhere = s.meets && $urandom_range(1);
-      s.mul = 1;
+      s = draw_mul();
       name = $sformatf("random MUL %0d", c);
       shape = s;
       run_plan(s, $urandom_range(80));
@@ -655,21 +697,7 @@ module tb_plan;
   task automatic random_cases();
     shape_t s;
     for (int c = 0; c < RandomCases; c++) begin
-      s.build = $urandom_range(3) == 0 ? 1 : 0;
-      s.log_n = s.build == 1 ? 12 : 12 + $urandom_range(4);
-      s.top = 1 + $urandom_range(31);
-      s.n = 1 + $urandom_range(s.top - 1);
-      s.k = 1 + $urandom_range(11);
-      s.dnum = 1 + $urandom_range(s.top < 4 ? s.top - 1 : 3);
-      s.rotations = 1 + $urandom_range($urandom_range(1) ? 63 : 9);
-      s.outputs = 1 + $urandom_range($urandom_range(1) ? 63 : 9);
-      s.unit_weight = $urandom_range(3) == 0;
-      s.rescale = $urandom_range(1);
-      s.keyed = $urandom_range(4) != 0;
-      s.tables_packed = $urandom_range(2) != 0;
-      s.meets = $urandom_range(1);
-      s.meets_elsewhere = s.meets && $urandom_range(1);
-      s.mul = 0;
+      s = draw_shape();
       name = $sformatf("random %0d", c);
       shape = s;
       run_plan(s, $urandom_range(80));
@@ -677,11 +705,119 @@ module tb_plan;
     end
   endtask
 
+  // Placement of a shape by the reference, spilled outputs counted as spilled, or Capacity
+  function automatic int reference_kind(input shape_t s);
+    int a, r_fits, r_kind, r_size, r_groups, r_targets, r_buffer, r_copy, r_limbs;
+    a = (s.top + s.dnum - 1) / s.dnum;
+    plan_ref_run(BuildLanes[s.build], BuildBanks[s.build], BuildRows[s.build], s.log_n, s.n, s.k, a,
+                 (s.n + a - 1) / a, s.outputs, s.rotations, s.unit_weight, s.rescale, s.keyed,
+                 s.tables_packed, s.meets, s.meets_elsewhere, s.mul);
+    plan_ref_result(r_fits, r_kind, r_size, r_groups, r_targets, r_buffer, r_copy, r_limbs);
+    if (r_fits == 0) return Capacity;
+    return r_kind == TrySpillOut ? TrySpill : r_kind;
+  endfunction
+
+  // A drawn shape of one build that the reference places as aimed
+  task automatic draw_placed(input int build, input int kind, output shape_t s);
+    for (int i = 0; i < MaxDraws; i++) begin
+      s = draw_shape();
+      if (s.build == build && reference_kind(s) == kind) return;
+    end
+    fail($sformatf("no shape of build %0d placed as kind %0d in %0d draws", build, kind, MaxDraws));
+  endtask
+
+  // No done from a stop until the next start is taken
+  logic stopped[NumBuilds];
+
+  for (genvar b = 0; b < NumBuilds; b++) begin : g_stopped
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        stopped[b] <= 1'b0;
+      end else begin
+        if (stopped[b] && done[b]) fail($sformatf("done of build %0d after a stop", b));
+        if (stop[b]) stopped[b] <= 1'b1;
+        else if (start[b]) stopped[b] <= 1'b0;
+      end
+    end
+  end
+
+  // Stop a walk of a resident, spilled or streamed shape after 0 cycles up to past its end, then
+  // start another shape after a gap of 0 cycles upwards and check that walk as any other
+  task automatic stop_cases();
+    shape_t first, next;
+    int b, kind, length, overlap_delay, stop_after, stop_cycles, gap, points, past_end, gap_zero;
+    int longest_gap, placed[NumBuilds][3];
+    points = 0;
+    past_end = 0;
+    gap_zero = 0;
+    longest_gap = 0;
+    for (int i = 0; i < NumBuilds; i++) for (int j = 0; j < 3; j++) placed[i][j] = 0;
+    for (int c = 0; c < StopCases * 3 * NumBuilds; c++) begin
+      b = c % NumBuilds;
+      kind = c / NumBuilds % 3 == 0 ? TryResident : c / NumBuilds % 3 == 1 ? TrySpill : TrySearch;
+      draw_placed(b, kind, first);
+
+      // Whole walk first, for its length
+      name  = $sformatf("stop %0d, whole walk", c);
+      shape = first;
+      run_plan(first, $urandom_range(80));
+      length = walk_cycles;
+      compare(first);
+
+      next = $urandom_range(3) == 0 ? draw_mul() : draw_shape();
+      next.build = b;
+      if (b == 1) next.log_n = 12;
+      overlap_delay = $urandom_range(80);
+      stop_after = $urandom_range(length + 8);
+      stop_cycles = 1 + $urandom_range(3);
+      gap = $urandom_range(3) == 0 ? 0 : $urandom_range(40);
+
+      // Stopped walk
+      name = $sformatf("stop %0d after %0d of %0d cycles, gap %0d", c, stop_after, length, gap);
+      drive_shape(first);
+      @(posedge clk);
+      start[b] <= 1'b1;
+      @(posedge clk);
+      start[b] <= 1'b0;
+      for (int i = 0; i < stop_after; i++) begin
+        if (i >= overlap_delay) overlap_done <= 1'b1;
+        @(posedge clk);
+      end
+      stop[b] <= 1'b1;
+      repeat (stop_cycles) @(posedge clk);
+      stop[b] <= 1'b0;
+      repeat (gap) @(posedge clk);
+
+      // Next walk, started after the gap
+      shape = next;
+      drive_shape(next);
+      start[b] <= 1'b1;
+      @(posedge clk);
+      start[b] <= 1'b0;
+      capture_walk(b, $urandom_range(80));
+      compare(next);
+
+      points++;
+      placed[b][c/NumBuilds%3]++;
+      if (stop_after >= length) past_end++;
+      if (gap == 0) gap_zero++;
+      if (gap > longest_gap) longest_gap = gap;
+    end
+    $display(
+        "tb_plan: %0d stop points (full build %0d resident, %0d spilled, %0d streamed; reduced %0d, %0d, %0d), %0d stopped past the walk's end, %0d started with no gap, gaps up to %0d",
+        points, placed[0][0], placed[0][1], placed[0][2], placed[1][0], placed[1][1], placed[1][2],
+        past_end, gap_zero, longest_gap);
+    if (past_end == 0 || gap_zero == 0) fail("stop points miss a stop past the end or a gap of 0");
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
-    for (int b = 0; b < NumBuilds; b++) start[b] = 1'b0;
+    for (int b = 0; b < NumBuilds; b++) begin
+      start[b] = 1'b0;
+      stop[b]  = 1'b0;
+    end
     overlap_done = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -689,6 +825,7 @@ module tb_plan;
     stated_cases();
     random_cases();
     random_mul_cases();
+    stop_cases();
     $display("tb_plan: %0d plans, longest %0d cycles", cases_run, max_cycles);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
