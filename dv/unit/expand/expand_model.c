@@ -708,7 +708,21 @@ static const case_t large_stream_cases[] = {
     {14, 3, 2, 1, 3, 2, 1, 1, 0, -1, {1, 5}, {0, 0}, 0},
 };
 
-enum { STREAM_BASE = 2000, LARGE_STREAM_BASE = 3000, MUL_BASE = 4000 };
+// Jobs that follow a job stopped in its placement: they fit resident on every testbench build
+// and get a workspace of 0 bytes, so a streamed placement would end them with CAPACITY
+static const case_t next_cases[] = {
+    // Level 0, one rotation by 0 into one output, output 0 one limb past ct_in
+    {12, 2, 2, 2, 0, 1, 1, 0, 0, -1, {0}, {0}, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 18432},
+    // Rotation by 1, by 0 and conjugation into one output, one digit
+    {12, 1, 1, 1, 1, 3, 1, 0, 0, -1, {1, 0, 0}, {0, 0, 1}, 0},
+    // Rotation by 0 with RESCALE
+    {12, 2, 2, 2, 1, 1, 1, 1, 0, -1, {0}, {0}, 0},
+};
+
+enum { STREAM_BASE = 2000, LARGE_STREAM_BASE = 3000, MUL_BASE = 4000, NEXT_BASE = 5000 };
+
+int exp_num_next_cases(void) { return (int)(sizeof next_cases / sizeof next_cases[0]); }
+int exp_next_case(int i) { return NEXT_BASE + i; }
 
 // Multiplications that run resident or spilled on the testbench builds
 typedef struct {
@@ -843,7 +857,10 @@ void exp_setup(int case_id, int seed, svBitVecVal *desc) {
   static case_t drawn;
   const case_t *c;
   int streamed = case_id >= STREAM_BASE && case_id < MUL_BASE;
-  if (case_id >= MUL_BASE) {
+  int next = case_id >= NEXT_BASE;
+  if (next) {
+    c = &next_cases[case_id - NEXT_BASE];
+  } else if (case_id >= MUL_BASE) {
     const mul_case_t *m = &mul_cases[case_id - MUL_BASE];
     memset(&drawn, 0, sizeof drawn);
     drawn.log_n = m->log_n;
@@ -911,6 +928,10 @@ void exp_setup(int case_id, int seed, svBitVecVal *desc) {
   snk_model_set(model, "bank_rows", BANK_ROWS);
   if (streamed || c->mul) {
     snk_model_set(model, "show_plan", 1);
+    if (c->over_input) snk_model_set(model, "out_shift", c->out_shift);
+  }
+  if (next) {
+    snk_model_set(model, "ws_size", 0);
     if (c->over_input) snk_model_set(model, "out_shift", c->out_shift);
   }
   snk_model_set(model, "unit_weights", c->unit_weights);
@@ -1050,6 +1071,10 @@ void exp_init(int lanes, int banks, int bank_rows) {
 }
 
 int exp_failures(void) { return failures; }
+
+// Status and streamed calls that the model gives the case of the last exp_setup
+int exp_expect_status(void) { return expect_status; }
+int exp_streamed_calls(void) { return snk_model_streamed_calls(model); }
 
 #ifdef __cplusplus
 }

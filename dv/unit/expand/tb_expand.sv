@@ -73,6 +73,10 @@ module tb_expand #(
     input int larger,
     input int i
   );
+  import "DPI-C" function int exp_num_next_cases();
+  import "DPI-C" function int exp_next_case(input int i);
+  import "DPI-C" function int exp_expect_status();
+  import "DPI-C" function int exp_streamed_calls();
 
   logic clk;
   logic rst_n;
@@ -108,6 +112,11 @@ module tb_expand #(
   int          error_beat;
   int          abort_cycle;
   bit          abort_in_plan;
+  int          abort_plan_offset;
+  bit          abort_first_uop;
+  longint      plan_start_cycle = -1;
+  longint      first_uop_cycle = -1;
+  longint      abort_seen_cycle = -1;
   int          abort_after_error;
   longint      abort_read_cycle = -1;
   longint      cycle = 0;
@@ -260,10 +269,18 @@ module tb_expand #(
   assign abort_on_error = (abort_after_error > 0) && (error_cycle >= case_start) &&
       (cycle == error_cycle + abort_after_error);
 
+  // Abort a number of cycles after the placement starts, or with the first micro-op
+  logic abort_on_plan;
+
+  assign abort_on_plan = job.running && ((abort_plan_offset == 0 && dut.plan_start) ||
+      (abort_plan_offset > 0 && plan_start_cycle >= case_start &&
+      cycle == plan_start_cycle + abort_plan_offset) ||
+      (abort_first_uop && seq.uop_valid && first_uop_cycle < case_start));
+
   always_comb begin
     job.abort = ((abort_after > 0) && (uop_count == abort_after) && job.running) ||
                 ((abort_cycle > 0) && (job_cycles == abort_cycle)) ||
-        (abort_in_plan && dut.plan_start) || abort_on_error;
+        (abort_in_plan && dut.plan_start) || abort_on_error || abort_on_plan;
   end
 
   // The race is made only while the setup read that failed still has beats to come
@@ -271,6 +288,15 @@ module tb_expand #(
     cycle <= cycle + 1;
     if (abort_on_error && rsp_busy && job.running) begin
       abort_read_cycle <= cycle;
+    end
+    if (dut.plan_start) begin
+      plan_start_cycle <= cycle;
+    end
+    if (seq.uop_valid && first_uop_cycle < case_start) begin
+      first_uop_cycle <= cycle;
+    end
+    if (abort_on_plan) begin
+      abort_seen_cycle <= cycle;
     end
   end
 
@@ -424,6 +450,69 @@ module tb_expand #(
     run_case(0, 0);
 
     run_mul_cases();
+
+    // Aborts in the placement of the two streamed cases
+    stop_sweep(18);
+    stop_sweep(42);
+  endtask
+
+  // A streamed job aborted in its placement, from the cycle its setup reads end up to its first
+  // micro-op, each time followed at once by a job that fits resident with no workspace
+  task automatic stop_sweep(input int streamed_case);
+    int spell, offset, next, points, errors_before;
+    string offsets, failed;
+    ready_percent = 70;
+    points = 0;
+    offsets = "";
+    failed = "";
+
+    // The first point aborts with the first micro-op and measures the placement spell
+    for (int point = -1; point < 12; point++) begin
+      if (point < 0) begin
+        abort_first_uop = 1'b1;
+      end else begin
+        offset = point < 3 ? point : point >= 9 ? spell - 12 + point : spell * (point - 2) / 7;
+        abort_plan_offset = offset;
+      end
+      run_case(streamed_case, int'(ERR_ABORT));
+      if (exp_streamed_calls() < 1) begin
+        $error("case %0d: the model places no call streamed", streamed_case);
+        errors++;
+      end
+      if (abort_seen_cycle < case_start || plan_start_cycle < case_start ||
+          abort_seen_cycle < plan_start_cycle ||
+          (first_uop_cycle >= case_start && first_uop_cycle < abort_seen_cycle)) begin
+        $error("case %0d: no abort in the placement", streamed_case);
+        errors++;
+      end
+      if (point < 0) begin
+        if (first_uop_cycle < case_start) begin
+          $error("case %0d: no micro-op before the abort", streamed_case);
+          errors++;
+          return;
+        end
+        spell  = int'(first_uop_cycle - plan_start_cycle);
+        offset = spell;
+      end
+      abort_first_uop = 1'b0;
+      abort_plan_offset = -1;
+
+      next = exp_next_case((points + streamed_case) % exp_num_next_cases());
+      errors_before = errors + exp_failures();
+      run_case(next, 0);
+      if (exp_expect_status() != int'(ERR_NONE) || exp_streamed_calls() != 0) begin
+        $error("case %0d: the model expects status %0d with %0d streamed calls", next,
+               exp_expect_status(), exp_streamed_calls());
+        errors++;
+      end
+      points++;
+      offsets = $sformatf("%s %0d", offsets, offset);
+      if (errors + exp_failures() != errors_before) failed = $sformatf("%s %0d", failed, offset);
+    end
+    $display("tb_expand: case %0d stopped in a placement of %0d cycles at%s, %0d points",
+             streamed_case, spell, offsets, points);
+    if (failed != "")
+      $display("tb_expand: case %0d stopped at%s failed the next job", streamed_case, failed);
   endtask
 
   // Multiplications with a free stream, then with a slow one, then an abort and a reset
@@ -457,6 +546,8 @@ module tb_expand #(
     error_beat = 0;
     abort_cycle = 0;
     abort_in_plan = 1'b0;
+    abort_plan_offset = -1;
+    abort_first_uop = 1'b0;
     abort_after_error = 0;
     case_start = 0;
     job_cycles = 0;
@@ -502,6 +593,9 @@ module tb_expand #(
       reset_after = 300;
       run_case(exp_stream_case(larger, 0), 0);
       run_case(exp_stream_case(larger, 0), 0);
+
+      stop_sweep(exp_stream_case(larger, 0));
+      stop_sweep(exp_stream_case(larger, 2));
     end else if ($test$plusargs("mul")) begin
       run_mul_cases();
     end else begin
