@@ -11,6 +11,7 @@ module m07_plan
     input logic rst_n,
 
     input logic              start,
+    input logic              stop,
     input logic [ LogNW-1:0] log_n,
     input logic [CountW-1:0] num_q,
     input logic [CountW-1:0] num_special,
@@ -28,6 +29,7 @@ module m07_plan
     input logic              overlap_done,
     input logic              input_meets,
     input logic              input_meets_elsewhere,
+    input logic              mul,
 
     output logic                done,
     output logic                fits,
@@ -55,6 +57,7 @@ module m07_plan
       .clk           (clk),
       .rst_n         (rst_n),
       .start         (start),
+      .stop          (stop),
       .log_n         ((log_n < LogNW'(12)) ? LogNW'(12) : log_n),
       .num_q         (num_q),
       .num_special   (num_special),
@@ -72,6 +75,7 @@ module m07_plan
       .overlap_done  (overlap_done),
       .input_meets   (input_meets),
       .input_meets_elsewhere(input_meets_elsewhere),
+      .mul           (mul),
       .done          (done),
       .fits          (fits),
       .spill         (spill),
