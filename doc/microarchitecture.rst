@@ -1259,7 +1259,10 @@ expander leaves the state that waits for them, and the overlap scan also
 ends at the plan's done. The setup is never cut short within a read: it ends
 at the next read boundary, and the expander waits for it. When a completion
 is reported, no walk of the expander is left running, and the next job's
-start or the next call's start always finds each walk idle.
+start or the next call's start always finds each walk idle. A job that
+drains to idle ends only with no unit error raised. An error that comes with
+the last retire turns the drain into a stop, because only a flush clears the
+dispatcher's error notice, which would otherwise stop the next job.
 
 When a job stops, the sequencer drops its pending micro-ops and raises flush
 to the units. A unit may end its current micro-op early but retires it
