@@ -522,6 +522,12 @@
       place_point(stopped, queued, (point / place_followers.size()) % 2 == 1, point % place_followers.size(),
                   place_setup_end + span * point / (point_count - 1));
 
+    // Eight more points, one every 8 cycles over the spell's first 64, where a stop leaves the
+    // next job the least time before its own placement
+    for (int unsigned point = point_count; point < point_count + 8; point++)
+      place_point(stopped, queued, (point / place_followers.size()) % 2 == 1, point % place_followers.size(),
+                  place_setup_end + 4 + 8 * (point - point_count));
+
     note("test_abort_place", $sformatf(
          "%0d points, %0d in the spell, %0d met a finished job, %0d failed: %0d hangs, %0d wrong codes, %0d mismatches",
          place_points, place_in_spell, place_finished, place_failed, place_hangs, place_wrong_codes,
