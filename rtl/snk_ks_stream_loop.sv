@@ -65,6 +65,10 @@ module snk_ks_stream_loop
   logic       [AxiAddrW-1:0] rotation_offset;
   logic       [AxiAddrW-1:0] rotation_offset_next;
   logic       [AxiAddrW-1:0] rotation_weight_addr;
+  logic       [AxiAddrW-1:0] group_weight_addr;
+  logic       [AxiAddrW-1:0] output_weight_next;
+  logic       [AxiAddrW-1:0] output_weight_addr_next;
+  logic       [AxiAddrW-1:0] weight_rotation_next;
   logic                      fetched;
   dir_entry_t                entry_held;
   dir_entry_t                entry;
@@ -504,8 +508,7 @@ module snk_ks_stream_loop
                   rotation_offset <= group_rot_offset;
                   block <= '0;
                   output_weight_base <= cfg.weight_addr + group_rot_offset;
-                  weight_addr <= cfg.weight_addr + group_rot_offset + AxiAddrW'(HeaderBytes) +
-                      input_limb_offset;
+                  weight_addr <= group_weight_addr;
                 end
               end
             end
@@ -550,8 +553,7 @@ module snk_ks_stream_loop
                   block <= '0;
                   rotation <= rotation + 1'b1;
                   rotation_offset <= rotation_offset_next;
-                  weight_addr <= weight_addr + cfg.weight_rot_stride - AxiAddrW'(
-                      BlockBytes) * (AxiAddrW'(num_blocks) - 1'b1);
+                  weight_addr <= weight_rotation_next;
                   if (last_rotation) begin
                     rotation <= group_first;
                     rotation_offset <= group_rot_offset;
@@ -569,9 +571,8 @@ module snk_ks_stream_loop
                 poly <= 1'b0;
                 store_select <= 1'b0;
                 acc <= acc + 1'b1;
-                output_weight_base <= output_weight_base + cfg.weight_out_stride;
-                weight_addr <= output_weight_base + cfg.weight_out_stride +
-                    AxiAddrW'(HeaderBytes) + input_limb_offset;
+                output_weight_base <= output_weight_next;
+                weight_addr <= output_weight_addr_next;
                 if (acc == cfg.outputs - 1'b1) begin
                   acc   <= '0;
                   state <= StNext;
@@ -637,6 +638,19 @@ module snk_ks_stream_loop
     rotation_offset_next <= rotation_offset + cfg.weight_rot_stride;
     rotation_weight_addr <= group_weight_base + rotation_offset + AxiAddrW'(HeaderBytes) +
         weight_limb_offset;
+  end
+
+  // Weight addresses of the weights after ModDown, a cycle ahead in the same
+  // way. Each step that reads one follows at least one cycle in which its
+  // terms held.
+  always_ff @(posedge clk) begin
+    group_weight_addr <= cfg.weight_addr + group_rot_offset + AxiAddrW'(HeaderBytes) +
+        input_limb_offset;
+    output_weight_next <= output_weight_base + cfg.weight_out_stride;
+    output_weight_addr_next <= output_weight_base + cfg.weight_out_stride +
+        AxiAddrW'(HeaderBytes) + input_limb_offset;
+    weight_rotation_next <= weight_addr + cfg.weight_rot_stride -
+        AxiAddrW'(BlockBytes) * (AxiAddrW'(num_blocks) - 1'b1);
   end
 
   // A block ends after the last accumulator of its second polynomial. In a MUL

@@ -32,7 +32,20 @@ module snk_ks_stream_chk
     input logic [AxiAddrW-1:0] input_c1_addr,
     input logic [AxiAddrW-1:0] input_d1_addr,
     input logic [AxiAddrW-1:0] out_offset,
-    input logic [AxiAddrW-1:0] out_offset_now
+    input logic [AxiAddrW-1:0] out_offset_now,
+
+    // Weight addresses after ModDown and their terms
+    input logic                  poly,
+    input logic [    CountW-1:0] acc,
+    input logic [    CountW-1:0] group_count,
+    input logic [     LogNW+3:0] num_blocks,
+    input logic [  AxiAddrW-1:0] group_rot_offset,
+    input logic [  AxiAddrW-1:0] weight_addr,
+    input logic [  AxiAddrW-1:0] output_weight_base,
+    input logic [  AxiAddrW-1:0] group_weight_addr,
+    input logic [  AxiAddrW-1:0] output_weight_next,
+    input logic [  AxiAddrW-1:0] output_weight_addr_next,
+    input logic [  AxiAddrW-1:0] weight_rotation_next
 );
 
   logic group_step_read;
@@ -82,6 +95,23 @@ module snk_ks_stream_chk
   assert property (out_offset_read |-> out_offset == out_offset_now)
   else $error("output offset read before it settled");
 
+  assert property (state == StFinish && poly && acc == group_count - 1'b1 &&
+                   (step == 3'd2 || (step == 3'd1 && cfg.after)) |->
+                   group_weight_addr == cfg.weight_addr + group_rot_offset +
+                   AxiAddrW'(HeaderBytes) + input_limb_offset)
+  else $error("first weight address of a group read before it settled");
+
+  assert property (state == StWeight && step == 3'd4 |-> weight_rotation_next ==
+                   weight_addr + cfg.weight_rot_stride -
+                   AxiAddrW'(BlockBytes) * (AxiAddrW'(num_blocks) - 1'b1))
+  else $error("next rotation's weight address read before it settled");
+
+  assert property (state == StWeight && step >= 3'd6 |->
+                   output_weight_next == output_weight_base + cfg.weight_out_stride &&
+                   output_weight_addr_next == output_weight_base + cfg.weight_out_stride +
+                   AxiAddrW'(HeaderBytes) + input_limb_offset)
+  else $error("next output's weight address read before it settled");
+
 endmodule
 
 bind snk_ks_stream snk_ks_stream_chk u_ks_stream_chk (
@@ -111,5 +141,16 @@ bind snk_ks_stream snk_ks_stream_chk u_ks_stream_chk (
     .input_c1_addr       (input_c1_addr),
     .input_d1_addr       (input_d1_addr),
     .out_offset          (out_offset),
-    .out_offset_now      (decode.out_offset)
+    .out_offset_now      (decode.out_offset),
+    .poly                (u_loop.poly),
+    .acc                 (u_loop.acc),
+    .group_count         (u_loop.group_count),
+    .num_blocks          (u_loop.num_blocks),
+    .group_rot_offset    (group_rot_offset),
+    .weight_addr         (u_loop.weight_addr),
+    .output_weight_base  (u_loop.output_weight_base),
+    .group_weight_addr   (u_loop.group_weight_addr),
+    .output_weight_next  (u_loop.output_weight_next),
+    .output_weight_addr_next(u_loop.output_weight_addr_next),
+    .weight_rotation_next(u_loop.weight_rotation_next)
 );
