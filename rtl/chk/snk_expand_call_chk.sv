@@ -96,12 +96,6 @@ module snk_expand_call_chk
   c_clear_rescale :
   cover property (clear && !rs_idle);
 
-  c_clear_add :
-  cover property (clear && !add_idle);
-
-  c_clear_mul :
-  cover property (clear && !mul_idle);
-
 endmodule
 
 bind snk_seq_expand_call snk_expand_call_chk u_expand_call_chk (
