@@ -110,10 +110,10 @@ rules changed their RTL, by their own targets at commits 7dfb9f5 and
 from those runs. The scratchpad's change lies in snk_spad itself, which the
 full build times only through its parts, and no part's RTL changed. The
 command unit's row is from its own target at commit f2f7682, after the
-register port's reset change. The rest of the
+register port's reset change. The sequencer's row is from its own target
+at commit d2ab361, after the stop of the expander's walks. The rest of the
 summary below is the one ``make synth`` printed for the final RTL of
-the module split. The sequencer's row was synthesized from the RTL of commit
-f3d17c3. The
+the module split. The
 RTL of every other unit and part is the same there as at commit 2816bc1, so
 their rows are the ones that ``make -j2 synth`` gave at that commit on the
 shared build machine, and the summary took them as they were. Every row meets
@@ -135,10 +135,10 @@ the margin.
      - 402.3
      - -33.6
    * - snk_seq
-     - 423,145
-     - 33
-     - 144
-     - 180.5
+     - 424,004
+     - 114
+     - 225
+     - 217.8
      - -80.0
    * - snk_dma
      - 148,350
@@ -279,17 +279,17 @@ input delay, and the part has 18,854 port bits.
      - 14.0
      - 289
    * - snk_seq
-     - 25b80d9
-     - 409,329
+     - d2ab361
+     - 424,004
      - 16
-     - 0
-     - 5
-     - 124.2
+     - 111
+     - 114
+     - 217.8
      - -80.0
-     - 821.5
+     - 871.9
      - -80.0
-     - 238
-     - 2,376
+     - 134
+     - 2,310
    * - snk_dma
      - 4d946bb
      - 148,350
@@ -490,8 +490,21 @@ effort kept its default netlist, byte for byte, and the best of four builds
 from other seeds still missed by under 1 ps. Neither was kept, and the RTL was
 changed instead, as described below.
 
-With the MUL job (commit 25b80d9) the sequencer comes to 409,329 cells with 5
-ps to spare. Its latest path runs from the layer walker's group count
+At commit d2ab361 the sequencer comes to 424,004 cells with 114 ps to spare
+under the margin, on a path in the streamed key switch from its loop's state
+(``u_expand.u_call.u_ks_stream.u_loop.state[3]``) to the output offset
+(``u_expand.u_call.u_ks_stream.out_offset[38]``). The stop of the expander's
+walks (commit 5881810) had left it at 421,852 cells, 122 ps short of the
+margin, where commit ab8f9c0 had 33 ps to spare. Synthesis then built a
+40-bit sum of three rows as a ripple chain, from the call's configuration
+(``u_expand.u_setup.cfg[513]``) to the streamed key switch's weight address
+(``u_expand.u_call.u_ks_stream.u_loop.weight_addr[39]``). The weight
+addresses of the weights after ModDown (the group's first, the next
+output's and the next rotation's) are now registered a cycle ahead, as the
+rotation's was already, so each step that loads one takes a register.
+
+With the MUL job (commit 25b80d9) the sequencer came to 409,329 cells with 5
+ps to spare at margin 0. Its latest path runs from the layer walker's group count
 (``u_expand.u_layer.log_groups[3]``) to the top bit of the emitted memory
 address (``u_expand.s1_emit_uop[39]``).
 
@@ -1112,12 +1125,29 @@ of ``make pnr``: ``PNR_UNITS="snk_pwr snk_spad"`` at commit 28dc66e and
 ``PNR_UNITS=snk_ntt`` at commit 7dfb9f5, whose RTL of each unit is the final
 one, each with ``PNR_CORES=2``. Each met every check at the first attempt,
 with no ECO or metal change, and no unit had ECO scripts to keep. The
-scratchpad's setup slack at WC fell from 59.6 to 24.1 ps, which is now the
-least of the reduced build. Its new logic, the mask of the banks named in its
-port queues, ends in a register. The worst path at WC runs from a queue
+scratchpad's setup slack at WC fell from 59.6 to 24.1 ps. Its new logic,
+the mask of the banks named in its port queues, ends in a register. The
+worst path at WC runs from a queue
 entry's target in one port (``g_port[1].u_port.entry_target[3]``) to the
 wait count of an entry in another (``g_port[3].u_port.entry_wait[12]``), and
 those targets now also drive the mask.
+
+The stop of the expander's walks (a stop returns the plan walk, the overlap
+scan and the layer walker's geometry to idle, and a drain ends only with no
+unit error raised) and the weight addresses that the streamed key switch
+registers a cycle ahead for the full build's clock changed the expander's
+RTL and nothing else. The expander was therefore laid out again and proved
+with the targets of ``make pnr`` for ``PNR_UNITS=snk_seq_expand`` at commit
+d2ab361, whose RTL is the final one, with ``PNR_CORES=3``. It met every
+check at the first attempt, with no ECO or metal change, and the expander had
+no ECO scripts to keep. Its worst setup path at WC runs, as at commit
+25b80d9, from the context read data (``rd.rsp_data[84]``) to the input scale
+(``u_setup.in_log_scale[46]``). A layout of commit 5881810, before the weight
+addresses moved, had met with 23.3 ps at WC on the same path. The join reads
+the port slacks of a routed dispatcher, and the build folder had none, so the
+dispatcher was laid out and proved again from its netlist of commit ab8f9c0
+(602 s of wall time for the layout and 915 s for the proof), with the figures
+of its row. Its netlist at commit d2ab361 is the same, byte for byte.
 
 .. list-table:: Reduced build after routing (ps)
    :header-rows: 1
@@ -1143,12 +1173,12 @@ those targets now also drive the mask.
      - 0
      - proved
    * - snk_seq_expand
-     - 71,686
-     - 213,888
-     - 41.2
-     - 87.1
-     - 679.5
-     - 27.4
+     - 71,862
+     - 214,707
+     - 47.6
+     - 81.6
+     - 687.1
+     - 31.6
      - 0
      - 0
      - proved from reset
@@ -1280,13 +1310,13 @@ of about 5 to 14.
      - 53
      - 0.9
    * - snk_seq_expand
-     - 25b80d9
-     - 1,727
-     - 645
+     - d2ab361
+     - 1,120
+     - 315
      - 1.5
-     - 356
-     - 292
-     - 1.7
+     - 97
+     - 113
+     - 2.0
    * - snk_seq_dispatch
      - 56967b8
      - 5,920
@@ -1474,6 +1504,13 @@ of a routed dispatcher, so it was laid out again from that netlist (2,143 s
 of wall time and 6.2 GB). The expander's side gives 774.8 ps at ``idle``,
 617.3 ps at ``prime_we``, 1,175.6 ps at ``uop_ready`` and 504.7 ps at its
 worst output, again a bit of ``prime_data``.
+
+At commit d2ab361, with the stop of the expander's walks, the halves join at
+WC with 62.1 ps to spare at ``idle``, over 486 crossings with a timed path.
+The expander's side gives 560.4 ps at ``idle`` (into the layer walker's
+``kernel_out_addr``), 590.9 ps at ``prime_we``, 1,149.6 ps at ``uop_ready``
+and 511.1 ps at its worst output, a bit of ``uop`` from its FIFO's read
+pointer.
 
 The dispatcher grows from 290,471 cells to 979,223 instances. The resizer
 inserted 243,138 hold buffers, all but 1,118 of them in the two repairs after

@@ -96,15 +96,17 @@ Targets
        under a setup margin of 111 ps (5% of the period), so each keeps 111
        ps or more against the clock (``make synth``, summary in the
        implementation document, section "Synthesis of the full build"). The
-       sequencer's row is from the final RTL of the module split, commit
-       f3d17c3, the NTT unit's and the power controller's from commit
-       7dfb9f5 and 28dc66e, and the other rows from commit 2816bc1, whose
-       RTL of those units is the same. The thinnest rows under the margin
-       are the scratchpad's arbiter part (3 ps), the NTT unit (17 ps), the
-       converter (19 ps) and the sequencer (33 ps). The sequencer missed by 110
-       ps under the margin before the change that closed it, and its address
-       steps moved by tens of picoseconds from one edit to the next, so a
-       later change can take it under the margin again. The full build is
+       sequencer's row is from commit d2ab361, the NTT unit's and the power
+       controller's from commit 7dfb9f5 and 28dc66e, and the other rows from
+       commit 2816bc1, whose RTL of those units is the same. The thinnest
+       rows under the margin are the scratchpad's arbiter part (3 ps), the
+       NTT unit (17 ps), the converter (19 ps) and the command unit
+       (38 ps). The sequencer now has 114 ps under the margin. It fell 122
+       ps short after the stop of the expander's walks, which changed no
+       path of its own, because synthesis built one address sum as a ripple
+       chain, and it had missed by 110 ps once before. Its address sums move
+       by tens of picoseconds from one edit to the next, so a later change
+       can take it under the margin again. The full build is
        not laid out. With the grant and the bank's ready
        registered, the write data picked in each bank and the port queues
        popped by pointer, the grant path's four
@@ -128,21 +130,22 @@ Targets
        61c0023, the expander, which the module split and the sequencer's timing
        changes touched, at commit f3d17c3, and the NTT unit, the scratchpad
        and the power controller, which the flush rules changed, at commits
-       7dfb9f5 and 28dc66e, whose RTL is the current one.
+       7dfb9f5 and 28dc66e, and the expander, which the stop of its walks
+       changed, at commit d2ab361, whose RTL is the current one.
        The sequencer is laid out and proved as its expander and dispatcher,
-       from reset, and the two join at WC with 77.1 ps to spare without the
-       wire between them (166.3 ps before the split). snk_spad, on its own macro placement, closes with
+       from reset, and the two join at WC with 62.1 ps to spare without the
+       wire between them. snk_spad, on its own macro placement, closes with
        24.1 ps of setup at WC and 28.7 ps of hold at BC, the least setup
        slack at WC of the reduced build. The least hold slack at BC is
        16.7 ps (snk_seq_dispatch).
    * - Coverage
      - 90% of lines and branches
-     - Met. ``make coverage`` on commit 36dfeb7, whose RTL is the current
-       one, gives 99.5% of lines (5,792 of 5,819) and 98.6% of branches
-       (1,925 of 1,952) over every RTL file, merged from the Verilator rows
+     - Met. ``make coverage`` on commit d2ab361, whose RTL is the current
+       one, gives 99.5% of lines (5,805 of 5,832) and 98.7% of branches
+       (1,930 of 1,956) over every RTL file, merged from the Verilator rows
        of ``dv/tests.txt`` (unit tests and top-level tests on both builds),
-       and hits all 75 cover points. The lowest file
-       is snk_seq_layer.sv at 90.7% of branches.
+       and hits all 77 cover points. The lowest file
+       is snk_seq_layer.sv at 90.9% of branches.
 
 Limits
 ------
