@@ -498,6 +498,18 @@ Weaknesses
   stays busy while a slot is not retired and, during a flush, while a write
   response is owed) and for loads in the mover's flush sweep. For stores the
   write-error points of top-stop_sweep are the only test.
+* The expander ends a drain only with no unit error raised, so that an
+  error that comes with the last retire stops the job through a flush. No
+  test makes that race at the top level, because the mover reports its
+  errors ahead of the retire. The expander's checker asserts that no job
+  completes with a unit error raised.
+* Before the stop of the expander's walks, the abort sweeps failed only
+  where the next job's placement began within about 70 cycles of the
+  stop: 5 of the 28 points of top-abort_place, 10 of 28 of
+  top-red-abort_place, 2 and 4 points of top-abort_place_calls and
+  top-red-abort_place_calls, and none of the parts of the latter with a
+  1x1 layer or a streamed MUL, whose placements end first. The unit rows
+  unit-plan and unit-expand reach the fault directly.
 * The testbench's power monitor counts a bank that is awake only for rows
   queued in a scratchpad port after a stop as awake without live data. The
   engine's own counter (PERF_DEAD_BANKS) does not, as the interface document
