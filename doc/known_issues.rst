@@ -503,9 +503,9 @@ Weaknesses
   test makes that race at the top level, because the mover reports its
   errors ahead of the retire. The expander's checker asserts that no job
   completes with a unit error raised.
-* Before the stop of the expander's walks, the abort sweeps failed only
-  where the next job's placement began within about 70 cycles of the
-  stop: 5 of the 28 points of top-abort_place, 10 of 28 of
+* Before the stop of the expander's walks, the abort sweeps failed only at
+  points within about 70 cycles of the end of the aborted call's setup
+  reads: 5 of the 28 points of top-abort_place, 10 of 28 of
   top-red-abort_place, 2 and 4 points of top-abort_place_calls and
   top-red-abort_place_calls, and none of the parts of the latter with a
   1x1 layer or a streamed MUL, whose placements end first. The unit rows
