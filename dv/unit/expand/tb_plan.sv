@@ -641,42 +641,45 @@ module tb_plan;
   endtask
 
   // Random shapes within the ranges
-  function automatic shape_t draw_shape();
-    shape_t s;
+  // Build, ring degree and context, drawn first for every kind of call
+  function automatic void draw_context(ref shape_t s);
     s.build = $urandom_range(3) == 0 ? 1 : 0;
     s.log_n = s.build == 1 ? 12 : 12 + $urandom_range(4);
     s.top = 1 + $urandom_range(31);
     s.n = 1 + $urandom_range(s.top - 1);
     s.k = 1 + $urandom_range(11);
     s.dnum = 1 + $urandom_range(s.top < 4 ? s.top - 1 : 3);
+  endfunction
+
+  // Table packing and the output's overlap with the input, drawn last
+  function automatic void draw_layout(ref shape_t s);
+    s.tables_packed = $urandom_range(2) != 0;
+    s.meets = $urandom_range(1);
+    s.meets_elsewhere = s.meets && $urandom_range(1);
+  endfunction
+
+  function automatic shape_t draw_shape();
+    shape_t s;
+    draw_context(s);
     s.rotations = 1 + $urandom_range($urandom_range(1) ? 63 : 9);
     s.outputs = 1 + $urandom_range($urandom_range(1) ? 63 : 9);
     s.unit_weight = $urandom_range(3) == 0;
     s.rescale = $urandom_range(1);
     s.keyed = $urandom_range(4) != 0;
-    s.tables_packed = $urandom_range(2) != 0;
-    s.meets = $urandom_range(1);
-    s.meets_elsewhere = s.meets && $urandom_range(1);
+    draw_layout(s);
     s.mul = 0;
     return s;
   endfunction
 
   function automatic shape_t draw_mul();
     shape_t s;
-    s.build = $urandom_range(3) == 0 ? 1 : 0;
-    s.log_n = s.build == 1 ? 12 : 12 + $urandom_range(4);
-    s.top = 1 + $urandom_range(31);
-    s.n = 1 + $urandom_range(s.top - 1);
-    s.k = 1 + $urandom_range(11);
-    s.dnum = 1 + $urandom_range(s.top < 4 ? s.top - 1 : 3);
+    draw_context(s);
     s.rotations = 1;
     s.outputs = 1;
     s.unit_weight = 1;
     s.rescale = $urandom_range(1);
     s.keyed = 1;
-    s.tables_packed = $urandom_range(2) != 0;
-    s.meets = $urandom_range(1);
-    s.meets_elsewhere = s.meets && $urandom_range(1);
+    draw_layout(s);
     s.mul = 1;
     return s;
   endfunction
