@@ -7,8 +7,8 @@
 # starts at zero in both copies, which the reset in the first cycle overrides.
 # The units around the plan are the same in both copies and are read as black
 # boxes, whose outputs are then free and equal in both. The overlap scan is
-# kept, because the plan's done also stops it, and only its own reset hides
-# the first cycle's done from it.
+# kept, and its stop left unmatched, because the plan's done also stops it,
+# and only the scan's own reset hides the first cycle's done from it.
 # Proved at the reduced build's parameters.
 [gold]
 read_slang -DSYNTHESIS -DSNK_REDUCED --keep-hierarchy gold/rtl/snk_pkg.sv gold/rtl/snk_seq_expand_pkg.sv gold/rtl/snk_ks_pkg.sv gold/rtl/if/snk_job_if.sv gold/rtl/if/snk_mem_rd_if.sv gold/rtl/if/snk_seq_if.sv gold/rtl/snk_ram_1rw.sv gold/rtl/snk_seq_plan.sv gold/rtl/snk_seq_overlap.sv gold/rtl/snk_ks_rot.sv gold/rtl/snk_ks_uop.sv gold/rtl/snk_ks.sv gold/rtl/snk_ks_stream_decode.sv gold/rtl/snk_ks_stream_uop.sv gold/rtl/snk_ks_stream_group.sv gold/rtl/snk_ks_stream_loop.sv gold/rtl/snk_ks_stream.sv gold/rtl/snk_rescale.sv gold/rtl/snk_seq_mul.sv gold/rtl/snk_seq_layer.sv gold/rtl/snk_seq_layer_add.sv gold/rtl/snk_seq_expand_check.sv gold/rtl/snk_seq_expand_sizes.sv gold/rtl/snk_seq_expand_setup.sv gold/rtl/snk_seq_expand_call.sv gold/rtl/snk_seq_expand.sv gold/dv/mutants/M04_expand.sv --top m04_expand
@@ -41,6 +41,7 @@ gold-nomatch u_expand.u_call.state
 gold-nomatch u_expand.u_plan.state
 gold-nomatch u_expand.u_plan.done
 gold-nomatch u_expand.plan_done
+gold-nomatch u_expand.u_overlap.stop
 
 # Induction settles the partitions of plain logic, and PDR the ones that hold
 # the two state machines
