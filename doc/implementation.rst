@@ -1691,7 +1691,15 @@ because the engine left reset in run. Note that
 Results
 ~~~~~~~
 
-``make gate`` passes on commit 36dfeb7, whose RTL is the current one, run as
+``make gate`` passes on commit d2ab361, whose RTL is the current one, run as
+one target on six cores beside the long streamed runs, the accuracy layer,
+the mutant proofs and a CI run. Only the sequencer's RTL changed there, with
+the stop of the expander's walks. The nine unit runs took 13 s of wall time
+and 29 CPU-seconds (0.70 GB at most), the register test 6 s and 11
+CPU-seconds (1.24 GB), and the rotation sum 877 s and 974 CPU-seconds (1.73
+GB). Its record came after 581,756 cycles at 1,165,917 ns, as before.
+
+Before that, ``make gate`` passed on commit 36dfeb7, run as
 one target on six cores beside the long streamed runs, the coverage run and
 a CI run. Its netlists of the NTT unit, the scratchpad and the power
 controller are new, with the flush rules. The nine unit runs took 146 s of
@@ -1733,7 +1741,7 @@ commits ad250c0, 56967b8, 7202818, 6b9973c, b4464fc and 9429f6b also passed.
 CPU time in the table is user and system time together, and memory is the
 simulator's peak resident size. The figures of ``make gate-xstart`` are sums
 over its nine runs, and its peak is the largest of them (the sequencer). The
-table gives the run on commit 36dfeb7.
+table gives the run on commit d2ab361.
 
 .. list-table::
    :header-rows: 1
@@ -1746,26 +1754,26 @@ table gives the run on commit 36dfeb7.
      - Peak memory
    * - ``make gate-xstart``
      - passed, all nine units
-     - 146 s
-     - 53 s
-     - 0.72 GB
+     - 13 s
+     - 29 s
+     - 0.70 GB
    * - ``make gate-top-regs``
      - passed
-     - 43 s
-     - 15 s
-     - 1.31 GB
+     - 6 s
+     - 11 s
+     - 1.24 GB
    * - ``make gate-top-rotsum``
      - passed, both outputs equal to the model, record after 581,756 cycles
        at 1,165,917 ns as in the RTL run of the same job
-     - 43 min
-     - 31 min
-     - 1.72 GB
+     - 15 min
+     - 16 min
+     - 1.73 GB
 
 The RTL run of the same job is row top-red-rotsum with ``+ROTSUM_JOBS=1``
 added to its line. On commit 25b80d9 it passed with the same record,
 581,756 cycles at 1,165,917 ns, in 67 s of wall time and 50 s of CPU time. It
-gave the same record on commits 3d526f6 (the current RTL, 38 s of CPU
-time), f2f7682, ad250c0, 56967b8, 7202818 and 6b9973c,
+gave the same record on commits d2ab361 (the current RTL, 24 s of CPU
+time), 3d526f6, f2f7682, ad250c0, 56967b8, 7202818 and 6b9973c,
 so neither the wider workspace limb indices, the streamed placement, the
 expander's new address registers nor the MUL job move this job. The earlier
 runs at commits 9429f6b and b4464fc recorded 580,797 cycles, the count that
