@@ -60,15 +60,15 @@ Targets
        entry, gives 496 bank-cycles out of 41.9 million awake).
    * - Accuracy
      - 2^-20 mean, 2^-16 maximum
-     - Met by ``make accuracy`` at commit 7dfb9f5, whose RTL is the
+     - Met by ``make accuracy`` at commit d2ab361, whose RTL is the
        current one: 2^-24.17 mean and 2^-21.72 maximum against NumPy, in a
        run of 45,008,826 cycles (the same as in release 1.0) with read data
-       on 48.4% of them, which took 60 minutes of wall time in the
+       on 48.4% of them, which took 46 minutes of wall time in the
        simulator on the loaded build machine.
    * - Streamed rotation sum at N = 2^16 on 32 limbs, read data valid
      - at least 80% (an aim of the microarchitecture document, not a
        requirement)
-     - Met: 90.1% in ``make stream-rotsum`` at commit 36dfeb7, whose RTL is
+     - Met: 90.1% in ``make stream-rotsum`` at commit d2ab361, whose RTL is
        the current one (19,409,516 cycles, the same as at commits 049a273
        and 9442b97, NTT enable
        off 81.1%, converter off 81.3%, no bank awake without live data
@@ -201,7 +201,7 @@ Weaknesses
   ``make stream-conv``, ``make stream-layer``) of half an hour to an hour of
   CPU time each. All three passed bit-exact on commit 049a273, in 19.4 M,
   23.4 M and 49.7 M cycles, and all three again, in the same cycles, on
-  commit 36dfeb7, whose RTL is the current one. The MUL at N = 2^16 on 32
+  commit d2ab361, whose RTL is the current one. The MUL at N = 2^16 on 32
   limbs (``make stream-mul``, 11.7 M cycles, bit-exact on the same commit)
   also runs only outside CI. In CI the full build streams one call at 2^16 on
   3 limbs (top-stream_2p16), and the reduced build streams at 2^12 on up to
