@@ -2136,45 +2136,50 @@ which a 900 s wall-clock limit nearly cut off. The longest row is now
 CPU-seconds until then, and it was raised so that a slower or busier
 machine does not end that row.
 
-The run of commit 873b8d9, whose RTL and tests are the final ones of the
-flush rules, passed in 107 minutes on a fresh clone with an empty home
-folder, pinned to two cores (``taskset -c 0,1``), while another CI run and
-the mutant run of the same tree were pinned to other cores. Its ``make test``
-ran 204 rows from 48 builds, 2 of them known failures, in 980 CPU-seconds of
-builds and 9,924 of runs, and ``make mutants`` the 89 rows (78 killed, 9
-proved equivalent, 2 waived). That is over the 70-minute aim and the 90
-minutes that the project allows, and within the 120-minute limit by 13
-minutes. The runner's record of each row's CPU time (``dv/test_times.txt``)
-gives about the same total for the rows, so the rows and not the load set
-the time. An earlier run of commit c2a868f took 114 minutes, 16 of them in
-``make mutants``, where the mutant M52 ran the streamed expander test for 517
-CPU-seconds until its hang bound. That bound is now 4,000,000 cycles instead
-of 200,000,000, and M52 is killed in 23.
+The run of commit d2ab361, whose RTL and tests are those of the stop of the
+expander's walks, passed in 68 minutes on a fresh clone with an empty home
+folder, pinned to two cores (``taskset -c 0,1``), while the layouts, the
+long streamed runs, the accuracy layer and ``make gate`` of the same RTL were
+pinned to other cores. Its ``make test`` ran 208 rows from 48 builds, 2 of
+them known failures, in 619 CPU-seconds of builds and 6,196 of runs, and
+``make mutants`` the 94 rows (84 killed, 8 proved equivalent, 2 waived).
+M04 was still listed as equivalent there and was counted as killed. The
+later commits change the plan's unit test (with the same logs), the list of
+equivalent mutants and the documents. That is within the 90 minutes that
+the project allows but not the 70-minute aim. The machine was not the one of
+the earlier runs, and the same rows took less than half the CPU time there
+(top-spill_special 256 CPU-seconds against 576 in the runner's record,
+unit-expand 70 against 168). The run of commit 873b8d9, the final tree of
+the flush rules, took 107 minutes on the earlier machine, with 9,924
+CPU-seconds of runs in ``make test``. An earlier run of commit c2a868f took
+114 minutes, 16 of them in ``make mutants``, where the mutant M52 ran the
+streamed expander test for 517 CPU-seconds until its hang bound. That bound
+is now 4,000,000 cycles instead of 200,000,000, and M52 is killed in 23.
 
-.. list-table:: ``.ci/run`` on commit 873b8d9, two cores
+.. list-table:: ``.ci/run`` on commit d2ab361, two cores
    :header-rows: 1
 
    * - Step
      - Wall time
      - CPU-seconds
    * - ``make lint``
-     - 15 s
-     - 21
+     - 13 s
+     - 17
    * - ``make test``
-     - 5,579 s
-     - 11,150
+     - 3,488 s
+     - 6,952
    * - ``make elab``
      - 2 s
      - 2
    * - ``make formal``
-     - 85 s
-     - 166
+     - 89 s
+     - 168
    * - ``make mutants``
-     - 720 s
-     - 1,439
+     - 470 s
+     - 937
    * - Whole run
-     - 6,431 s
-     - 12,778
+     - 4,078 s
+     - 8,076 in the steps
 
 The register port's reset change was closed without a complete run on two
 cores. Its run of commit 7dc7f58 shared the machine with the closure's

@@ -177,18 +177,19 @@ engine owes the interconnect nothing.
 Weaknesses
 ----------
 
-* CI takes longer than the project allows on two cores. The run of
-  ``.ci/run`` on commit 873b8d9, pinned to two cores of the build machine
-  while other pinned jobs used its other cores, passed in 107 minutes
-  (``make test`` 93 minutes and 11,150 CPU-seconds, ``make mutants`` 12
-  minutes), against the 90 minutes allowed and the 70 aimed at, and 13
-  minutes inside the 120-minute limit. The rows' CPU times agree with the
-  runner's record, so the load on the other cores is not the cause. The one
-  cut made (the streamed expander test's hang bound, which took four minutes
-  off the mutant run) is not enough. No row was moved out of CI, because no
-  cheaper CI row runs the same test for the large ones (top-spill_special,
-  top-spill_outputs, top-red-all_limbs and the aim rows). A two-core machine
-  as slow as this one could pass the limit with the next rows.
+* CI fits the 90 minutes that the project allows on two cores only on a
+  fast machine. The run of ``.ci/run`` on commit d2ab361, pinned to two
+  cores while other pinned jobs used the machine's other cores, passed in
+  68 minutes (``make test`` 58 minutes and 6,952 CPU-seconds, ``make
+  mutants`` 8 minutes), within the 90 minutes but not the 70 aimed at. On
+  the earlier build machine the same rows took more than twice the CPU time
+  (top-spill_special 576 CPU-seconds against 256), and the run of commit
+  873b8d9 took 107 minutes there, over the 90 minutes allowed and 13
+  minutes inside the 120-minute limit. No row was moved out of CI, because
+  no cheaper CI row runs the same test for the large ones
+  (top-spill_special, top-spill_outputs, top-red-all_limbs and the aim
+  rows). A two-core machine as slow as the earlier one could pass the limit
+  with the next rows.
 
 * ``make coverage`` no longer runs in CI, which took 62 minutes on two
   cores on commit f3d17c3 (implementation document, section "Continuous
@@ -382,17 +383,15 @@ Weaknesses
   drawn micro-op. The row top-red-abort_complete aims aborts at every cycle
   from 11 before to 8 after a job's header write, which covers the cycle in
   which the job completes.
-* ``make mutants`` in the CI run of commit f3d17c3 killed 70 of the 80
-  mutants, found 9 proved equivalent and 1 waived (M12, a lost overlap that
-  no specified figure covers). Every proof of ``equivalent.txt`` passed
-  again on commit 0b0e4d6, whose RTL is the current one. M04's proof had
-  stopped elaborating after the MUL job and the split of the streamed key
-  switch, because its file list lacked the new modules, and was mended with
-  the expander's split. M04's proof
-  covers the expander at the reduced build's parameters, with its
-  unchanged sub-units as black boxes, M47's and M79's the converter at 8
-  lanes and M78's the lanes' datapath at 8 lanes. M66 and M69 left the
-  table because the folds of the split removed their lines.
+* ``make mutants`` in the CI run of commit d2ab361 killed 84 of the 94
+  mutants, found 8 proved equivalent and 2 waived (M12, a lost overlap that
+  no specified figure covers, and M92). M04 has left the equivalent list,
+  because the expander's checker now kills it. The proofs of M07 and M59,
+  whose units (the plan and the layer walker) the stop of the expander's
+  walks changed, passed again on commit 5881810, whose RTL of both units is
+  the current one. The other proofs last passed on commit 0b0e4d6, and
+  their units have not changed since. M47's and M79's proofs cover the
+  converter at 8 lanes and M78's the lanes' datapath at 8 lanes.
 * Mutant M07's equivalence proof holds for the three parameter sets proved.
   A larger scratchpad would need the proof again.
 * The scratchpad's row fields are 18 bits in the full build, enough for the
