@@ -2145,8 +2145,12 @@ them known failures, in 619 CPU-seconds of builds and 6,196 of runs, and
 ``make mutants`` the 94 rows (84 killed, 8 proved equivalent, 2 waived).
 M04 was still listed as equivalent there and was counted as killed. The
 later commits change the plan's unit test (with the same logs), the list of
-equivalent mutants and the documents. That is within the 90 minutes that
-the project allows but not the 70-minute aim. The machine was not the one of
+equivalent mutants and the documents. A second run, on commit 1384b1b with
+those changes, passed in 61 minutes on the same two cores with the machine
+otherwise idle (``make test`` 3,148 s, ``make mutants`` 421 s with M04 run
+and killed, 84 killed, 8 equivalent and 2 waived). That is within the 90
+minutes that the project allows, and the second run within the 70-minute
+aim. The machine was not the one of
 the earlier runs, and the same rows took less than half the CPU time there
 (top-spill_special 256 CPU-seconds against 576 in the runner's record,
 unit-expand 70 against 168). The run of commit 873b8d9, the final tree of
