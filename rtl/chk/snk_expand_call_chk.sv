@@ -44,16 +44,8 @@ module snk_expand_call_chk
   endclocking
   default disable iff (!rst_n);
 
-  // Every start meets an idle machine
-  assert property (mul_start |-> mul_idle)
-  else $error("pre-pass started while running");
-
-  assert property (loop_start |-> loop_idle)
-  else $error("key switch started while running");
-
-  assert property (stream_start |-> stream_idle)
-  else $error("streamed key switch started while running");
-
+  // Every start meets an idle machine. The pre-pass and both key switches
+  // check their own starts in their checkers.
   assert property (rs_start |-> rs_idle)
   else $error("rescale started while running");
 
